@@ -433,4 +433,47 @@ package ev_pkg;
     WriteSrcSpad  = 1'b1
   } write_src_e;
 
+  // Store behind ev_xform's buffer port during a pass
+  typedef enum logic [1:0] {
+    BufParity  = 2'd0,  // parity buffer in ev_seq
+    BufLocator = 2'd1,  // ev_loc's working store
+    BufSolver  = 2'd2   // ev_kes's polynomial store
+  } xf_buffer_e;
+
+  // Owner of the pass port while a decode job runs
+  typedef enum logic [1:0] {
+    PassOwnerSeq = 2'd0,
+    PassOwnerLoc = 2'd1,
+    PassOwnerKes = 2'd2
+  } pass_owner_e;
+
+  // ev_loc operations
+  typedef enum logic [1:0] {
+    LocBuild = 2'd0,  // erasure locator of B, coset values and Forney factors
+    LocRoots = 2'd1,  // roots of the error locator streamed from ev_kes
+    LocDelta = 2'd2   // g_j of the DELTA position into the scale table
+  } loc_op_e;
+
+  // ev_fix modes, held by ev_seq for the whole of a pass
+  typedef enum logic [1:0] {
+    FixOff    = 2'd0,  // array requests pass unchanged
+    FixCheck  = 2'd1,  // Omega check on the buffer-port writes of the pass
+    FixForney = 2'd2   // scratchpad writes of rows in B scaled by their Forney factors
+  } fix_mode_e;
+
+  // Clock enables driven by ev_pwr, one per datapath unit
+  typedef enum int unsigned {
+    GateRdma  = 0,
+    GateWdma  = 1,
+    GateSpad  = 2,
+    GateTwid  = 3,
+    GateXform = 4,
+    GateSeq   = 5,
+    GateLoc   = 6,
+    GateKes   = 7,
+    GateFix   = 8
+  } gate_e;
+
+  localparam int unsigned NumGates = 9;
+
 endpackage

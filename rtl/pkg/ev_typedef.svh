@@ -70,6 +70,8 @@
     logic [3:0] lg_cols; \
     col_t col_count; \
     logic mask_bad_rows; \
+    logic scale_accum; \
+    ev_pkg::xf_buffer_e buffer; \
     logic last_of_transform; \
     logic [7:0] tag; \
   } pass_t; \
@@ -116,6 +118,38 @@
   typedef struct packed { \
     logic [ev_pkg::AxiDataWidth-1:0] bytes; \
     logic last; \
-  } status_beat_t;
+  } status_beat_t; \
+  typedef struct packed { \
+    ev_pkg::loc_op_e op; \
+    logic [3:0] lg_t; \
+    logic [3:0] lg_n; \
+    logic [ev_pkg::ShardIndexWidth-1:0] n; \
+    row_t delta_row; \
+    logic [ev_pkg::ShardIndexWidth-1:0] degree; \
+  } loc_cmd_t; \
+  typedef struct packed { \
+    logic fail; \
+    logic [ev_pkg::ShardIndexWidth-1:0] roots; \
+    logic [ev_pkg::ShardIndexWidth-1:0] new_roots; \
+  } loc_done_t; \
+  typedef struct packed { \
+    logic [3:0] lg_t; \
+    logic [3:0] lg_n; \
+    logic [ev_pkg::ShardIndexWidth-1:0] erasures; \
+  } kes_cmd_t; \
+  typedef struct packed { \
+    logic fail; \
+    logic [ev_pkg::ShardIndexWidth-1:0] degree; \
+  } kes_done_t; \
+  typedef struct packed { \
+    ev_pkg::fix_mode_e mode; \
+    logic [ev_pkg::ShardIndexWidth-1:0] erasures; \
+    logic [ev_pkg::ShardIndexWidth-1:0] rows; \
+    col_t col_from; \
+  } fix_cfg_t; \
+  typedef struct packed { \
+    logic fail; \
+    col_t first_col; \
+  } fix_result_t;
 
 `endif

@@ -189,6 +189,8 @@ module ev_seq_pass #(
     pass_o.lg_cols = lg_cols_q;
     pass_o.col_count = col_count_q;
     pass_o.mask_bad_rows = 1'b0;
+    pass_o.scale_accum = 1'b0;
+    pass_o.buffer = ev_pkg::BufParity;
     pass_o.last_of_transform = last;
     pass_o.tag = tag_q;
   end

@@ -79,6 +79,8 @@ class ev_seq_tb_plan;
       pass.lg_cols = 4'(lg2(job.tile_cols()));
       pass.col_count = col_t'(width);
       pass.mask_bad_rows = 1'b0;
+      pass.scale_accum = 1'b0;
+      pass.buffer = ev_pkg::BufParity;
       pass.last_of_transform = (i == first.size() - 1);
       passes.push_back(pass);
     end

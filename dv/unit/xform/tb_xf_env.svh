@@ -473,6 +473,8 @@ class xf_env;
       pass.lg_cols = 4'(job.lg_cols);
       pass.col_count = col_t'(job.col_count);
       pass.mask_bad_rows = job.mask && (p == 0);
+      pass.scale_accum = 1'b0;
+      pass.buffer = ev_pkg::BufParity;
       pass.last_of_transform = (p == job.spans.size() - 1);
       run_pass(pass, job.gap_max, job.ready_pct);
       if (pass.dst == ev_pkg::XfDstWrite) check_beats(job.label);
