@@ -146,6 +146,7 @@
     logic [ev_pkg::ShardIndexWidth-1:0] erasures; \
     logic [ev_pkg::ShardIndexWidth-1:0] rows; \
     col_t col_from; \
+    col_t col_count; \
   } fix_cfg_t; \
   typedef struct packed { \
     logic fail; \
