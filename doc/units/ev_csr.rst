@@ -69,7 +69,8 @@ says whether any reserved byte (0x28 to 0x3F) was nonzero. On dispatch the flag 
 placed in bit 0 of the reserved field, so ev_seq's validation gives the same answer
 as with the full descriptor, and each entry costs 321 flops instead of 512.
 
-``ev_csr_sched`` runs one job at a time:
+``ev_csr_sched`` has a job side and a record side, which run apart. The job side
+holds one dispatched job until its record has been formed:
 
 .. list-table::
    :header-rows: 1
@@ -77,31 +78,57 @@ as with the full descriptor, and each entry costs 321 flops instead of 512.
 
    * - State
      - Action
-   * - ``IDLE``
+   * - ``JobIdle``
      - When dispatch is allowed (see the host interface chapter), pick a queue by
        weighted round-robin, register the job and step that queue's head. A
-       buffer entry holding a fetch error goes straight to ``RECORD_ADDR``.
-   * - ``JOB_OFFER``
+       buffer entry holding a fetch error goes straight to ``JobEnded``.
+   * - ``JobOffer``
      - ``job_valid_o`` high until ev_seq takes the job.
-   * - ``JOB_RUN``
+   * - ``JobRun``
      - Wait for ``job_end``. ``job_abort_o`` is high while the job's queue is
        aborting.
-   * - ``RECORD_ADDR``
-     - Form the record and its address, ``CQ_BASE`` + 16 ``CQ_PROD``.
-   * - ``RECORD_OFFER``
+   * - ``JobEnded``
+     - Wait until the record side has formed the record, then go back to
+       ``JobIdle``.
+
+The record side writes one record at a time:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Action
+   * - ``RecordIdle``
+     - Take the job in the cycle that it ends (or that a fetch-error entry is
+       dispatched), or once the previous record has its response.
+   * - ``RecordAddr``
+     - Form the record and its address, ``CQ_BASE`` + 16 ``CQ_PROD``, from the
+       job side, which is then free for the next dispatch.
+   * - ``RecordOffer``
      - ``cpl_valid_o`` high until ev_wdma takes the record.
-   * - ``RECORD_WAIT``
+   * - ``RecordWait``
      - Wait for the write response. On OKAY, step ``CQ_PROD`` (toggling the phase
        on wrap) and signal the completion to the queue's coalescing. On an error,
        leave ``CQ_PROD`` and raise the global halt with cause 2. A job that ended
        with a status-array write error raises the halt with cause 1 here too. A
        fetch-error record halts its queue.
 
-The job's queue is ``RUNNING`` from dispatch until ``RECORD_WAIT`` ends, and an
-abort is acknowledged only when its queue is neither running nor fetching, which
-gives the ordering that the interface promises. The completion slot needs no
-separate reservation, since only one record is ever outstanding and dispatch checks
-for a free slot at ``CQ_PROD``.
+So the next job runs while the previous record is written, and a small job does not
+wait a memory latency for it. The record of the next job cannot pass the previous
+one, because the record side takes it only once the previous record has its
+response, so ``CQ_PROD`` moves in dispatch order. While a record is outstanding, a
+dispatch needs the slot after ``CQ_PROD`` free as well, since ``CQ_PROD`` itself is
+taken by that record. A fetch-error record and a record that raises the global halt
+are never overlapped, and neither is the dispatch of a fetch-error entry. This keeps
+the queue halt and the global halt ahead of the next dispatch. A record error can
+still meet a job that is already running: that job ends normally and its record
+takes the slot that the failed record released.
+
+A queue is ``RUNNING`` from its dispatch until its record's response, on either
+side, and an abort is acknowledged only when its queue is neither running nor
+fetching, which gives the ordering that the interface promises. Two queues can be
+running at once, one on each side.
 
 The weighted round-robin keeps the last queue g and its credit c. A rotate and
 find-first over the eight candidate bits, starting after g, gives the next queue,
@@ -156,20 +183,24 @@ parameter with the ``ev_pkg`` type as its default.
      - Its write response (``cpl_write_rsp_t``).
    * - ``hold_i``
      - in
-     - Quiesce hold from ev_pwr. Stops dispatch and new fetches, drops the
-       AXI4-Lite readys.
+     - Quiesce hold from ev_pwr. Stops dispatch and new fetch grants in the cycle
+       it is high, and drops the AXI4-Lite readys from the next cycle.
    * - ``irq_flush_i``
      - in
-     - Raise every pending coalesced interrupt (one-cycle pulse).
+     - Raise every pending coalesced interrupt (one-cycle pulse). ``irq_o`` has
+       its new value two cycles later.
    * - ``runnable_o``
      - out
-     - Some ring has runnable work.
+     - Registered: ``CTRL.ENABLE`` set, no global halt, room in the completion
+       ring for a dispatch, and some queue enabled with a non-empty ring.
    * - ``busy_o``
      - out
-     - A job, record write or fetch is outstanding.
+     - Registered: a job or its record is outstanding, or a fetch is granted or
+       outstanding. A dispatch or grant shows two cycles after its cycle.
    * - ``axil_pending_o``
      - out
-     - An AXI4-Lite VALID input is high or an access has not finished.
+     - Combinational: an AXI4-Lite VALID input is high, or an access has been
+       taken and its response not yet accepted.
    * - ``irq_o``
      - out
      - One interrupt line per queue.
@@ -188,8 +219,10 @@ so that they stay readable. They cover:
 * an aborting queue always disabled, with any fetch in flight marked for discard;
 * head, tail, ``CQ_PROD`` and ``CQ_CONS`` within their rings, and the head never
   stepping past the tail;
-* a dispatch only from a full buffer entry, only with a free completion slot, and
-  at most one queue running;
+* a dispatch only from a full buffer entry, only with a free completion slot (two
+  while a record is outstanding), never beside a fetch-error record or a record
+  that raises the global halt, and at most two queues running;
+* a record formed only from an ended job;
 * a job end only for the running job, with its queue, slot and tag;
 * ``job_abort_o`` only while the job of an aborting queue runs;
 * no wrap of the coalescing count, and the timer at rest while nothing is pending.
@@ -201,11 +234,16 @@ The unit testbench in ``dv/unit/csr`` drives the register port and plays ev_rdma
 ev_seq and ev_wdma, with descriptor rings kept in a small memory model. Its
 scoreboard predicts the weighted round-robin order, the ring indices and tags of
 every record, the phase bits and the interrupt timing from the host interface
-chapter alone. The tests are the register map (reset values, access types, SLVERR
-cases), ring wrap at several sizes, a full completion ring, weighted round-robin
+chapter alone. It also checks that a job runs beside a record only as the Ordering
+section allows: never beside a second job, a fetch-error record or a record that
+halts the engine, and with records one at a time. The tests are the register map
+(reset values, access types, SLVERR cases), ring wrap at several sizes, a full
+completion ring, jobs overlapping the previous record with a nearly full completion
+ring, weighted round-robin
 with long jobs so that every queue is refilled before the next decision, abort of
 a running job, of an idle queue and of a queue with a fetch in flight, fetch
-errors in queue order, record and status write errors, coalescing by count, by
+errors in queue order, record and status write errors (with a job running beside
+the failing record), coalescing by count, by
 timeout and by flush, the quiesce hold, reset in mid-traffic with a read in the
 first cycle after it, and a long random mix with aborts and enable changes. Each
 runs as its own ``csr-test-<name>`` target on a fixed seed.

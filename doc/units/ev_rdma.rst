@@ -26,7 +26,8 @@ Structure
      - Splits each row plan into bursts at 4 KiB boundaries, and emits the
        zero-fill beats of padding rows and shard tails.
    * - ``ev_rdma_issue``
-     - AR register, ID allocation, the descriptor fetch and the ID context table.
+     - AR register and the descriptor fetch. ID allocation and the ID context table
+       are the shared ``ev_id_ctx``, which ev_wdma uses as well.
    * - ``ev_rdma_ret``
      - R input FIFO, context lookup and beat counting per ID, routing to the
        descriptor response, the pointer writer or the realigner, and discard.
@@ -35,8 +36,8 @@ Structure
    * - ``ev_rdma_wrmux``
      - Arbiter and output register of the scratchpad write port.
    * - ``ev_rdma_ptab``
-     - Pointer table (``ev_ram_1p``), its port arbiter, the pointer writer and the
-       erased-row bitmap.
+     - Pointer table (``ev_ram_1p``), its port arbiter, the pointer writer, the
+       marks of located rows and the bad-set bitmaps.
    * - ``ev_rdma_pkg``
      - Slot count, FIFO depths, destination and plan kinds, AR attributes.
 
@@ -86,10 +87,27 @@ command wrote was zero, zero fill included.
 LoadPointers reads n entries of 64 bits from ``ptr_list_addr`` (8-byte aligned) in
 bursts split at 4 KiB, like one long row. The pointer writer puts one entry per
 cycle into the pointer table, so a beat takes eight cycles and the R channel is
-held meanwhile. Every entry with bit 0 set marks its position in ``erased_rows_o``
-and adds one to ``erased_count_o``. Both are cleared at ``job_start_i`` and when a
-LoadPointers begins. The walker does not start the command after a LoadPointers
-before the LoadPointers is done, so a lookup never sees a half-written table.
+held meanwhile. Every entry with bit 0 set marks its position in ``bad_rows_o``
+and adds one to ``bad_count_o``. The walker does not start the command after a
+LoadPointers before the LoadPointers is done, so a lookup never sees a half-written
+table.
+
+The bad set B of a decode job is the erased shards of the list plus the shards that
+REPAIR locates. ev_loc adds a located row on the mark port. The mark reads the row's
+table entry and writes it back with bit 0 set, two cycles on the table port ahead of
+the walker and the lookups, and sets the row in ``bad_rows_o`` and
+``located_rows_o``. Every skip_bad load and every only_bad write that reads the entry
+afterwards treats the row as erased. The bitmaps and the count change in the cycle of
+the write, two cycles after the mark handshake, and a mark of a row that is already
+in B changes nothing. The pointer writer never shares a cycle with a mark: while the
+write half of a mark holds the port, the writer waits. ``bad_rows_o``,
+``bad_count_o`` and ``located_rows_o`` are cleared at ``job_start_i`` and when a
+LoadPointers begins.
+
+The decode flow uses three kinds of load. A tile is loaded as N rows from position 0
+with ``skip_bad`` set, so rows in B keep what the half holds and padding rows n to
+N - 1 are zero-filled. The old data of DELTA shard j is a one-row LoadRows at
+position T + j, and the new data a one-row LoadDelta.
 
 LoadDelta reads the DELTA new data. It addresses like LoadRows with
 ``delta_addr`` as the shard address of every row, and ev_seq sends it with one row.
@@ -99,7 +117,8 @@ A descriptor fetch is one aligned 64-byte beat. Only one is outstanding, and
 belong to a job, so it is never discarded.
 
 Pointer lookups from ev_wdma share the table port with the walker by round-robin.
-The pointer writer has priority, and only runs during a LoadPointers. The response
+The pointer writer and a mark have priority. The writer only runs during a
+LoadPointers, and a mark takes the port for two cycles. The response
 is valid exactly one cycle after the request handshake and has no ready.
 
 Stop and errors
@@ -221,9 +240,10 @@ Storage
    * - Beat counters
      - 64 x 6 bits
      - flops
-   * - Erased rows
-     - 4,096 bits
-     - flops, one per position
+   * - Bad and located rows
+     - 2 x 4,096 bits
+     - flops, one per position. They stay in flops, although each is 4,096 bits,
+       because ev_loc, ev_fix and ev_seq read the whole bitmap in every cycle.
    * - Command slots
      - 4 entries
      - flops
@@ -275,12 +295,19 @@ Ports
    * - ``ptr_rsp_valid_o``, ``ptr_rsp_o``
      - out
      - Lookup result one cycle after the request handshake (``ptr_lookup_rsp_t``).
-   * - ``erased_rows_o``
+   * - ``mark_valid_i``, ``mark_ready_o``, ``mark_row_i``
+     - in, out, in
+     - Located row from ev_loc (``row_t``, a position below n), added to B. One
+       mark every three cycles at most.
+   * - ``bad_rows_o``
      - out
-     - One bit per code position, set for every erased shard.
-   * - ``erased_count_o``
+     - B, one bit per code position: erased shards and located rows.
+   * - ``bad_count_o``
      - out
-     - Number of erased shards.
+     - Size of B.
+   * - ``located_rows_o``
+     - out
+     - The rows that marks added to B.
    * - ``idle_o``
      - out
      - Nothing queued, executing or outstanding.

@@ -28,7 +28,8 @@ Structure
      - Destination address and byte enables of each row beat, then the rotation,
        the strobes and the burst shape.
    * - ``ev_wdma_issue``
-     - AW register, ID allocation, the ID context table and the W FIFO.
+     - AW register, the W FIFO, and ID allocation with the ID context table in the
+       shared ``ev_id_ctx``.
    * - ``ev_wdma_pkg``
      - Slot count, FIFO depths, item kinds, AW attributes.
 
@@ -77,11 +78,37 @@ case they are two single-beat bursts. For example, parity beat 0 of a shard at
 0x1FC2 writes bytes 0x1FC2 .. 0x2001: line 0x1FC0 with strobes for bytes 2 to 63 in
 one burst, and line 0x2000 with strobes for bytes 0 and 1 in another.
 
+Consecutive beats of one row are written as one burst instead. Such a run is every
+beat of a row that the unit generates itself (WriteRows from the scratchpad and
+WriteZeroRows), and from ev_xform every group of ``XformRunBeats`` beats of one row,
+which ev_xform sends back to back. The first item of a run carries the number of
+beats and the number of bytes from its first byte to the end of the run, cut at the
+end of the shard, so the address stage knows how many lines the run covers as soon
+as its first beat arrives. All beats of a run share one offset inside the line, so
+line i of the run is the spill of beat i - 1 (bytes below the offset) joined to the
+head of beat i. A run of k beats is k lines, or k + 1 at an unaligned shard, and
+lines past the end of the shard are never written. The run's first line opens a
+burst that reaches to the last line or to the end of the 4 KiB page, whichever comes
+first, and the first line of each later page opens the next burst. For example, a
+generated row of 2,048 bytes at shard offset 0x0FC2 is a burst of one line at 0x0FC0
+and a burst of 32 lines from 0x1000. While a run is under way, the front end takes
+items only from the run's source and the completion record waits, so nothing comes
+between two lines of a burst.
+
+``XformRunBeats`` (a power of two from 1 to 64) is the contract with ev_xform. Beat
+b of a row (column b times the beats' symbol count) belongs to group b /
+``XformRunBeats``. The beats of one group of one row must arrive on ``beat_i``
+one after another in column order, with no other beat between them, and groups of
+all rows may come in any order. With 1, the default, every beat stands alone and the
+beats may come in any order, which is what the transposer gives today.
+
 The issue stage waits for a free ID and for room in the W FIFO, then loads the AW
 register, records the ID's command slot and list index, and pushes the burst's W
 beats into the W FIFO in AW order. W beats go out as soon as they are in the FIFO,
-which AXI4 allows before the AW handshake. A burst is started when its AW is
-loaded, and from then on all of its beats are sent.
+which AXI4 allows before the AW handshake. The AW of a run's burst is loaded with
+its first line, and the other lines follow as the beats come. A burst is started
+when its AW is loaded, and from then on all of its beats are sent. IDs and their
+contexts are kept by ``ev_id_ctx``, which ev_rdma uses as well.
 
 B responses are taken at once and in any order. A B frees its ID and counts down
 its command. A command is done when its last row beat has been through the issue
@@ -94,7 +121,10 @@ Stop and errors
 ``job_stop_i`` cancels every WriteRows and WriteZeroRows command accepted up to and
 including that cycle. Their remaining row beats are dropped in every stage, and no
 AW of theirs is loaded after the cycle of the stop. Bursts already started send all
-of their beats and their B responses are collected. A cancelled command leaves its
+of their beats and their B responses are collected. When a run is cut by a stop, the
+address stage sends its remaining lines with no strobes, so a burst that was open
+gets its beats without waiting for data that will not come, and the issue stage drops
+the lines of every burst that has not been started. A cancelled command leaves its
 slot without a ``write_done`` once its last B has returned, also when it would have
 ended in the cycle of the stop. WriteStatus commands and
 the completion record are never cancelled, and commands accepted after the stop run
@@ -153,12 +183,16 @@ needs one cycle per burst, and the bursts in flight are bounded by the 32 IDs.
 
    * - Case (unit test, latency 300 to 400 cycles)
      - Measured
-   * - Parity write-out of 64 rows x 1,024 columns, unaligned shards
-     - 0.088 row beats per cycle, 32 writes in flight
+   * - Parity write-out of 64 rows x 1,024 columns, unaligned shards, beats in any
+       order (``wdma-unit-m16-rate``)
+     - 0.088 row beats per cycle, 32 writes in flight, 1.9 beats per burst
+   * - The same with groups of eight beats per row, ``XformRunBeats`` = 8
+       (``wdma-unit-runs-rate``)
+     - 0.416 row beats per cycle, 28 writes in flight, 7.9 beats per burst
 
 With one row beat per burst the write-out rate is set by 32 bursts per memory
-latency. Longer bursts would need the beats of one row to arrive one after another,
-which the transposer in ev_xform does not give.
+latency. With groups of beats the bursts are longer and the IDs no longer bound the
+rate. The lookup stage, at one beat every two cycles, becomes the limit instead.
 
 Storage
 -------
@@ -246,8 +280,11 @@ Assertions
 
 Each module ends with its concurrent assertions. Together they check that:
 
-* every AW is an aligned, full-width INCR burst of one or two beats inside one
-  4 KiB page, and every W beat has a strobe and belongs to a started burst;
+* every AW is an aligned, full-width INCR burst inside one 4 KiB page, every W beat
+  belongs to a started burst, and every W beat of a lone row beat has a strobe;
+* the beats of a run reach the address stage together, with one offset and no other
+  item between them, a run covers no more lines than its beats plus one, and a
+  burst of a run is complete before the next burst or lone beat starts;
 * AW, W, the scratchpad read request, the pointer request, the completion response
   and every internal valid/ready output hold valid and payload until the
   handshake, and the command and completion inputs are held the same way;

@@ -425,7 +425,7 @@ module ev_csr #(
     $error("ev_csr needs a power-of-two queue count");
   end
 
-  one_running_a : assert property ($onehot0(running));
+  two_running_a : assert property ($countones(running) <= 2);
   one_dispatch_a : assert property ($onehot0(dispatch));
   cons_in_ring_a : assert property ((cq_cons_q & ~cq_mask) == '0);
   rsp_queue_valid_a : assert property (fetch_rsp_valid_i |-> |fetch_rsp_hit);

@@ -1,8 +1,9 @@
 // Job scheduler and completion ring.
 // It picks a queue by weighted round-robin, offers its descriptor to ev_seq, waits
-// for the job's end, and writes the completion record through ev_wdma. The producer
-// index moves on the record's write response, and only then can the next job be
-// dispatched, so one job and at most one record are ever outstanding.
+// for the job's end, and writes the completion record through ev_wdma. The job side
+// and the record side run apart: once a job has ended and its record has been
+// formed, the next job can be dispatched while the record is still being written.
+// Records go out one at a time, so the producer index still moves in dispatch order.
 
 module ev_csr_sched #(
     parameter int unsigned NumQueues = 8,
@@ -90,16 +91,22 @@ module ev_csr_sched #(
     logic                               status_write_error;
   } result_t;
 
-  typedef enum logic [2:0] {
-    StateIdle,
-    StateJobOffer,
-    StateJobRun,
-    StateRecordAddr,
-    StateRecordOffer,
-    StateRecordWait
-  } state_e;
+  typedef enum logic [1:0] {
+    JobIdle,
+    JobOffer,
+    JobRun,
+    JobEnded
+  } job_state_e;
 
-  state_e state_q;
+  typedef enum logic [1:0] {
+    RecordIdle,
+    RecordAddr,
+    RecordOffer,
+    RecordWait
+  } record_state_e;
+
+  // Job side: the dispatched job until its record has been formed
+  job_state_e job_state_q;
   queue_t last_q;
   credit_t credit_q;
   queue_t active_q;
@@ -108,6 +115,13 @@ module ev_csr_sched #(
   logic [ev_pkg::TagWidth-1:0] active_tag_q;
   job_t job_q;
   result_t end_q;
+
+  // Record side: the record being written and what its response triggers
+  record_state_e record_state_q;
+  queue_t record_queue_q;
+  slot_t record_slot_q;
+  logic record_fetch_error_q;
+  logic record_status_error_q;
   cpl_req_t cpl_q;
   slot_t prod_q;
   logic phase_q;
@@ -115,24 +129,32 @@ module ev_csr_sched #(
 
   slot_t cq_mask;
   slot_t prod_next;
+  slot_t prod_after;
+  logic record_busy;
   logic room;
   logic keep;
   queue_t rotate_pick;
   logic any_candidate;
   queue_t pick;
+  logic overlap_ok;
   logic dispatch;
+  logic record_start;
+  logic record_form;
   logic record_done;
   logic record_error;
 
-  // Completion ring room, with one slot always left empty
+  // Completion ring room, with one slot always left empty. A record still being
+  // written holds the slot at CQ_PROD, so the next job needs the one after it.
   always_comb begin
     for (int unsigned bit_index = 0; bit_index < SlotWidth; bit_index++) begin
       cq_mask[bit_index] = bit_index < 32'(cq_lg_i);
     end
   end
 
+  assign record_busy = record_state_q != RecordIdle;
   assign prod_next = (prod_q + 1'b1) & cq_mask;
-  assign room = prod_next != cq_cons_i;
+  assign prod_after = (prod_q + slot_t'(2)) & cq_mask;
+  assign room = (prod_next != cq_cons_i) && (!record_busy || prod_after != cq_cons_i);
 
   // Weighted round-robin: stay while credit lasts, then the next candidate after the
   // last queue, the last queue itself coming last
@@ -151,15 +173,27 @@ module ev_csr_sched #(
 
   assign keep = candidate_i[last_q] && (credit_q != '0);
   assign pick = keep ? last_q : rotate_pick;
-  assign dispatch = (state_q == StateIdle) && dispatch_allowed_i && room && any_candidate;
 
-  assign record_done = (state_q == StateRecordWait) && cpl_rsp_valid_i;
+  // A fetch-error record or a record that will raise the global halt is never
+  // overlapped, so its queue halt or the global halt lands before the next dispatch
+  assign overlap_ok = !record_busy ||
+      (!record_fetch_error_q && !record_status_error_q && !entry_error_i[pick]);
+  assign dispatch = (job_state_q == JobIdle) && dispatch_allowed_i && room && any_candidate &&
+      overlap_ok;
+
+  // The record side takes a job in the cycle that it ends (or that a fetch error is
+  // dispatched), so the record is formed in the next cycle as the job side's state lands
+  assign record_start = (job_state_q == JobEnded) ||
+      ((job_state_q == JobRun) && job_end_valid_i) ||
+      (dispatch && entry_error_i[pick]);
+  assign record_form = (record_state_q == RecordAddr);
+  assign record_done = (record_state_q == RecordWait) && cpl_rsp_valid_i;
   assign record_error = record_done && cpl_rsp_i.error;
 
-  // Sequence of one job
+  // Job side
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= StateIdle;
+      job_state_q <= JobIdle;
       last_q <= queue_t'(NumQueues - 1);
       credit_q <= '0;
       active_q <= '0;
@@ -168,10 +202,9 @@ module ev_csr_sched #(
       active_tag_q <= '0;
       job_q <= '0;
       end_q <= '0;
-      cpl_q <= '0;
     end else begin
-      unique case (state_q)
-        StateIdle: begin
+      unique case (job_state_q)
+        JobIdle: begin
           if (dispatch) begin
             if (keep) begin
               credit_q <= credit_q - 1'b1;
@@ -188,13 +221,13 @@ module ev_csr_sched #(
             job_q.queue <= pick;
             job_q.ring_index <= ev_pkg::RingIndexWidth'(head_i[pick]);
             end_q <= '0;
-            state_q <= entry_error_i[pick] ? StateRecordAddr : StateJobOffer;
+            job_state_q <= entry_error_i[pick] ? JobEnded : JobOffer;
           end
         end
-        StateJobOffer: begin
-          if (job_ready_i) state_q <= StateJobRun;
+        JobOffer: begin
+          if (job_ready_i) job_state_q <= JobRun;
         end
-        StateJobRun: begin
+        JobRun: begin
           if (job_end_valid_i) begin
             end_q.status <= job_end_i.status;
             end_q.bad_count <= job_end_i.bad_count;
@@ -203,10 +236,36 @@ module ev_csr_sched #(
             end_q.data_written <= job_end_i.data_written;
             end_q.unlocated <= job_end_i.unlocated;
             end_q.status_write_error <= job_end_i.status_write_error;
-            state_q <= StateRecordAddr;
+            job_state_q <= JobEnded;
           end
         end
-        StateRecordAddr: begin
+        JobEnded: begin
+          if (record_form) job_state_q <= JobIdle;
+        end
+        default: job_state_q <= JobIdle;
+      endcase
+    end
+  end
+
+  // Record side: the record is formed from the ended job, which frees the job side
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_state_q <= RecordIdle;
+      record_queue_q <= '0;
+      record_slot_q <= '0;
+      record_fetch_error_q <= 1'b0;
+      record_status_error_q <= 1'b0;
+      cpl_q <= '0;
+    end else begin
+      unique case (record_state_q)
+        RecordIdle: begin
+          if (record_start) record_state_q <= RecordAddr;
+        end
+        RecordAddr: begin
+          record_queue_q <= active_q;
+          record_slot_q <= active_slot_q;
+          record_fetch_error_q <= active_fetch_error_q;
+          record_status_error_q <= !active_fetch_error_q && end_q.status_write_error;
           cpl_q.addr <= {cq_base_i, BaseLoAddrShift'(0)} +
               (ev_pkg::HostAddrWidth'(prod_q) << RecordShift);
           cpl_q.record <= '0;
@@ -225,15 +284,15 @@ module ev_csr_sched #(
             cpl_q.record.flags[ev_pkg::CplFlagDataWritten] <= end_q.data_written;
             cpl_q.record.flags[ev_pkg::CplFlagUnlocated] <= end_q.unlocated;
           end
-          state_q <= StateRecordOffer;
+          record_state_q <= RecordOffer;
         end
-        StateRecordOffer: begin
-          if (cpl_req_ready_i) state_q <= StateRecordWait;
+        RecordOffer: begin
+          if (cpl_req_ready_i) record_state_q <= RecordWait;
         end
-        StateRecordWait: begin
-          if (cpl_rsp_valid_i) state_q <= StateIdle;
+        RecordWait: begin
+          if (cpl_rsp_valid_i) record_state_q <= RecordIdle;
         end
-        default: state_q <= StateIdle;
+        default: record_state_q <= RecordIdle;
       endcase
     end
   end
@@ -252,7 +311,7 @@ module ev_csr_sched #(
       end else if (record_done && !record_error) begin
         prod_q <= prod_next;
         if (prod_next == '0) phase_q <= !phase_q;
-        completion_q[active_q] <= 1'b1;
+        completion_q[record_queue_q] <= 1'b1;
       end
     end
   end
@@ -264,38 +323,40 @@ module ev_csr_sched #(
     if (record_error) begin
       halt_o = 1'b1;
       halt_cause_o = ErrorCauseWidth'(ErrorCauseRecordWrite);
-    end else if (record_done && !active_fetch_error_q && end_q.status_write_error) begin
+    end else if (record_done && record_status_error_q) begin
       halt_o = 1'b1;
       halt_cause_o = ErrorCauseWidth'(ErrorCauseStatusWrite);
     end
   end
 
-  assign halt_queue_o = active_q;
-  assign halt_ring_index_o = ev_pkg::RingIndexWidth'(active_slot_q);
+  assign halt_queue_o = record_queue_q;
+  assign halt_ring_index_o = ev_pkg::RingIndexWidth'(record_slot_q);
 
+  // A queue runs from its dispatch until its record's response, on either side
   always_comb begin
     dispatch_o = '0;
     running_o = '0;
     finish_o = '0;
     dispatch_o[pick] = dispatch;
-    running_o[active_q] = state_q != StateIdle;
-    finish_o[active_q] = record_done;
+    if (job_state_q != JobIdle) running_o[active_q] = 1'b1;
+    if (record_busy && record_state_q != RecordAddr) running_o[record_queue_q] = 1'b1;
+    finish_o[record_queue_q] = record_done;
   end
 
-  assign finish_halt_o = active_fetch_error_q;
+  assign finish_halt_o = record_fetch_error_q;
   assign completion_o = completion_q;
   assign cq_prod_o = prod_q;
   assign cq_phase_o = phase_q;
   assign cq_room_o = room;
 
   assign job_o = job_q;
-  assign job_valid_o = state_q == StateJobOffer;
-  assign job_abort_o = (state_q == StateJobRun) && aborting_i[active_q];
-  assign job_end_ready_o = state_q == StateJobRun;
+  assign job_valid_o = job_state_q == JobOffer;
+  assign job_abort_o = (job_state_q == JobRun) && aborting_i[active_q];
+  assign job_end_ready_o = job_state_q == JobRun;
   assign cpl_req_o = cpl_q;
-  assign cpl_req_valid_o = state_q == StateRecordOffer;
-  assign cpl_rsp_ready_o = state_q == StateRecordWait;
-  assign busy_o = state_q != StateIdle;
+  assign cpl_req_valid_o = record_state_q == RecordOffer;
+  assign cpl_rsp_ready_o = record_state_q == RecordWait;
+  assign busy_o = (job_state_q != JobIdle) || record_busy;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -307,16 +368,20 @@ module ev_csr_sched #(
   job_stable_a : assert property (job_valid_o && !job_ready_i |=> job_valid_o && $stable(job_o));
   cpl_stable_a : assert property (cpl_req_valid_o && !cpl_req_ready_i
       |=> cpl_req_valid_o && $stable(cpl_req_o));
-  end_only_running_a : assert property (job_end_valid_i |-> state_q == StateJobRun);
-  rsp_only_waiting_a : assert property (cpl_rsp_valid_i |-> state_q == StateRecordWait);
+  end_only_running_a : assert property (job_end_valid_i |-> job_state_q == JobRun);
+  rsp_only_waiting_a : assert property (cpl_rsp_valid_i |-> record_state_q == RecordWait);
   dispatch_with_room_a : assert property (dispatch |-> room && candidate_i[pick]);
   prod_in_ring_a : assert property ((prod_q & ~cq_mask) == '0);
-  cq_reset_idle_a : assert property (cq_reset_i |-> state_q == StateIdle);
-  abort_only_running_a : assert property (job_abort_o |-> state_q == StateJobRun);
+  cq_reset_idle_a : assert property (cq_reset_i |-> job_state_q == JobIdle && !record_busy);
+  abort_only_running_a : assert property (job_abort_o |-> job_state_q == JobRun);
   end_of_active_job_a : assert property (job_end_valid_i
       |-> job_end_i.queue == active_q
       && job_end_i.ring_index == ev_pkg::RingIndexWidth'(active_slot_q)
       && job_end_i.tag == active_tag_q);
+  form_from_ended_a : assert property (record_form |-> job_state_q == JobEnded);
+  start_when_idle_a : assert property (record_start && !record_busy |=> record_form);
+  no_overlap_after_halt_a : assert property (dispatch && record_busy
+      |-> !record_fetch_error_q && !record_status_error_q && !entry_error_i[pick]);
   // verilog_format: on
 `endif
 

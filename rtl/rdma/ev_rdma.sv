@@ -62,9 +62,15 @@ module ev_rdma #(
     output logic            ptr_rsp_valid_o,
     output ptr_lookup_rsp_t ptr_rsp_o,
 
-    // Erasure marks of the last LoadPointers
-    output logic [      Rows-1:0] erased_rows_o,
-    output logic [IndexWidth-1:0] erased_count_o,
+    // Located rows from ev_loc, added to the bad set
+    input  logic                    mark_valid_i,
+    output logic                    mark_ready_o,
+    input  logic [Cfg.lg_n_max-1:0] mark_row_i,
+
+    // Bad set of the job: erased rows of the pointer list plus located rows
+    output logic [      Rows-1:0] bad_rows_o,
+    output logic [IndexWidth-1:0] bad_count_o,
+    output logic [      Rows-1:0] located_rows_o,
 
     output logic idle_o
 );
@@ -494,9 +500,13 @@ module ev_rdma #(
       .ptr_req_i      (ptr_req_i),
       .ptr_rsp_valid_o(ptr_rsp_valid_o),
       .ptr_rsp_o      (ptr_rsp_o),
+      .mark_valid_i   (mark_valid_i),
+      .mark_ready_o   (mark_ready_o),
+      .mark_row_i     (mark_row_i),
       .clear_i        (clear_erased || job_start_i),
-      .erased_rows_o  (erased_rows_o),
-      .erased_count_o (erased_count_o),
+      .bad_rows_o     (bad_rows_o),
+      .bad_count_o    (bad_count_o),
+      .located_rows_o (located_rows_o),
       .busy_o         (ptab_busy)
   );
 

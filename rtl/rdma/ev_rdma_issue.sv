@@ -1,4 +1,4 @@
-// AR issue of ev_rdma: the AR register, ID allocation and the ID context table.
+// AR issue of ev_rdma: the AR register and the ID context table (ev_id_ctx).
 // A burst takes the lowest free ID when it is loaded into the AR register, and its
 // context is written in the same cycle. The ID stays busy until the return path
 // has seen its last beat. Descriptor fetches go ahead of the splitter.
@@ -60,7 +60,6 @@ module ev_rdma_issue #(
   desc_fetch_req_t desc_info_q;
 
   logic [NumIds-1:0] busy_q;
-  ctx_t [NumIds-1:0] ctx_q;
   logic ar_valid_q;
   ev_pkg::axi_ax_t ar_q;
 
@@ -71,8 +70,6 @@ module ev_rdma_issue #(
   logic load;
   ctx_t load_ctx;
 
-  assign any_free = (busy_q != '1);
-  assign alloc_id = IdWidth'(lowest_set(MaxIds'(~busy_q)));
   assign slot_free = active_i && (!ar_valid_q || ar_ready_i) && any_free;
 
   assign desc_go = desc_req_valid_i && (desc_state_q == DescIdle);
@@ -114,26 +111,26 @@ module ev_rdma_issue #(
   assign ar_o = ar_q;
 
   // ID contexts
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q <= '0;
-      ctx_q  <= '0;
-    end else begin
-      for (int unsigned id = 0; id < NumIds; id++) begin
-        if (load && alloc_id == IdWidth'(id)) begin
-          busy_q[id] <= 1'b1;
-          ctx_q[id]  <= load_ctx;
-        end else if (free_valid_i && free_id_i == IdWidth'(id)) begin
-          busy_q[id] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign ctx_rd_o = ctx_q[IdIndexWidth'(ctx_rd_id_i)];
+  ev_id_ctx #(
+      .NumIds (NumIds),
+      .IdWidth(IdWidth),
+      .ctx_t  (ctx_t)
+  ) u_id_ctx (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .any_free_o  (any_free),
+      .alloc_id_o  (alloc_id),
+      .alloc_i     (load),
+      .alloc_ctx_i (load_ctx),
+      .free_valid_i(free_valid_i),
+      .free_id_i   (free_id_i),
+      .rd_id_i     (ctx_rd_id_i),
+      .rd_ctx_o    (ctx_rd_o),
+      .busy_o      (busy_q)
+  );
 
   assign inc_valid_o = load && !desc_go;
-  assign inc_slot_o = ar_i.ctx.slot;
+  assign inc_slot_o  = ar_i.ctx.slot;
 
   // Descriptor fetch state
   always_ff @(posedge clk_i or negedge rst_ni) begin

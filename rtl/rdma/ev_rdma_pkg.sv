@@ -30,7 +30,6 @@ package ev_rdma_pkg;
   localparam int unsigned LgColsWidth = 4;
   localparam int unsigned CmdTagWidth = 8;
   localparam int unsigned AxiLenWidth = 8;
-  localparam int unsigned MaxIds = 1 << ev_pkg::AxiIdWidth;
 
   // Byte offset inside a beat, and the 2-byte units that the realigner rotates
   localparam int unsigned LineOffsetWidth = $clog2(ev_pkg::AxiBeatBytes);
@@ -43,15 +42,5 @@ package ev_rdma_pkg;
   localparam int unsigned PtrsPerBeat = ev_pkg::AxiBeatBytes / PtrBytes;
   localparam int unsigned PtrOffsetWidth = $clog2(PtrsPerBeat);
   localparam int unsigned ErasedBit = 0;
-
-  // Lowest set bit of a request vector, for ID allocation
-  function automatic int unsigned lowest_set(logic [MaxIds-1:0] vector);
-    int unsigned index;
-    index = 0;
-    for (int i = MaxIds - 1; i >= 0; i--) begin
-      if (vector[i]) index = i;
-    end
-    return index;
-  endfunction
 
 endpackage

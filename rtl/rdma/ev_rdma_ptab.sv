@@ -1,8 +1,10 @@
 // Pointer table of ev_rdma.
 // One 64-bit entry per list index in a one-port RAM. The pointer writer unpacks
 // each beat of the pointer list, one entry per cycle, and marks the erased
-// positions. The writer has the port whenever it holds an entry to write, and
-// otherwise the walker and ev_wdma's lookups share it by round-robin.
+// positions. A located row from ev_loc is a read-modify-write that sets the
+// entry's erased bit, so later skip_bad loads and only_bad writes see it. The
+// writer and a mark have the port first, and the walker and ev_wdma's lookups
+// share the rest by round-robin.
 module ev_rdma_ptab #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
     parameter type slot_t = logic,
@@ -50,10 +52,16 @@ module ev_rdma_ptab #(
     output logic            ptr_rsp_valid_o,
     output ptr_lookup_rsp_t ptr_rsp_o,
 
-    // Erasure marks
+    // Located rows from ev_loc
+    input  logic                mark_valid_i,
+    output logic                mark_ready_o,
+    input  logic [RowWidth-1:0] mark_row_i,
+
+    // Bad set: erased rows of the list plus located rows
     input  logic                  clear_i,
-    output logic [      Rows-1:0] erased_rows_o,
-    output logic [IndexWidth-1:0] erased_count_o,
+    output logic [      Rows-1:0] bad_rows_o,
+    output logic [IndexWidth-1:0] bad_count_o,
+    output logic [      Rows-1:0] located_rows_o,
 
     output logic busy_o
 );
@@ -77,10 +85,27 @@ module ev_rdma_ptab #(
   logic ram_req;
   logic [RowWidth-1:0] ram_addr;
   logic [PtrBits-1:0] ram_rdata;
+  logic [PtrBits-1:0] ram_wdata;
   logic lookup_pending_q;
 
-  logic [Rows-1:0] erased_q;
-  logic [IndexWidth-1:0] erased_count_q;
+  typedef enum logic [1:0] {
+    MarkIdle,
+    MarkRead,
+    MarkWrite
+  } mark_state_e;
+
+  mark_state_e mark_state_q;
+  logic [RowWidth-1:0] mark_row_q;
+  logic [RowWidth-1:0] mark_index_q;
+  logic [IndexWidth-1:0] mark_position;
+  logic mark_take;
+  logic mark_read;
+  logic mark_write;
+  logic writer_stall;
+
+  logic [Rows-1:0] bad_q;
+  logic [Rows-1:0] located_q;
+  logic [IndexWidth-1:0] bad_count_q;
   logic [IndexWidth-1:0] position;
 
   // Pointer writer
@@ -88,7 +113,9 @@ module ev_rdma_ptab #(
   assign entry = {1'b0, held.beat, index_q} - EntryWidth'(held.offset);
   assign entry_valid = !entry[EntryWidth-1] && (entry < EntryWidth'(n_i));
   assign entry_data = held.data[PtrBits*index_q+:PtrBits];
-  assign finish = held_q && (held_dead || index_q == '1);
+  // The write half of a mark owns the port, so the writer waits one cycle
+  assign writer_stall = mark_write;
+  assign finish = held_q && !writer_stall && (held_dead || index_q == '1);
   assign ptr_ready_o = !held_q || finish;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -103,7 +130,7 @@ module ev_rdma_ptab #(
     end else if (finish) begin
       held_q  <= 1'b0;
       index_q <= '0;
-    end else if (held_q) begin
+    end else if (held_q && !writer_stall) begin
       index_q <= index_q + 1'b1;
     end
   end
@@ -111,17 +138,56 @@ module ev_rdma_ptab #(
   assign dec_valid_o = finish && held.last;
   assign dec_slot_o = held.slot;
 
+  // Located rows: read the entry, then write it back with the erased bit set
+  assign mark_position = IndexWidth'(mark_row_i);
+  assign mark_ready_o = active_i && (mark_state_q == MarkIdle);
+  assign mark_take = mark_valid_i && mark_ready_o;
+  assign mark_write = (mark_state_q == MarkWrite);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_state_q <= MarkIdle;
+      mark_row_q   <= '0;
+      mark_index_q <= '0;
+    end else begin
+      unique case (mark_state_q)
+        MarkIdle: begin
+          if (mark_take) begin
+            mark_state_q <= MarkRead;
+            mark_row_q <= mark_row_i;
+            mark_index_q <= RowWidth'((mark_position < t_i) ? k_i + mark_position :
+                                      mark_position - t_i);
+          end
+        end
+        MarkRead:  if (mark_read) mark_state_q <= MarkWrite;
+        MarkWrite: mark_state_q <= MarkIdle;
+        default:   mark_state_q <= MarkIdle;
+      endcase
+    end
+  end
+
   // Port arbitration
-  assign writer_req = held_q && !held_dead && entry_valid;
-  assign walker_gnt = !writer_req && table_req_i && (!ptr_req_valid_i || !prefer_lookup_q);
-  assign lookup_gnt = active_i && !writer_req && ptr_req_valid_i &&
+  assign writer_req = held_q && !held_dead && entry_valid && !writer_stall;
+  assign mark_read = (mark_state_q == MarkRead) && !writer_req;
+  assign walker_gnt = !writer_req && !mark_read && !mark_write && table_req_i &&
+      (!ptr_req_valid_i || !prefer_lookup_q);
+  assign lookup_gnt = active_i && !writer_req && !mark_read && !mark_write && ptr_req_valid_i &&
       (!table_req_i || prefer_lookup_q);
-  assign ram_req = writer_req || walker_gnt || lookup_gnt;
+  assign ram_req = writer_req || mark_read || mark_write || walker_gnt || lookup_gnt;
 
   always_comb begin
     if (writer_req) ram_addr = RowWidth'(entry);
+    else if (mark_read || mark_write) ram_addr = mark_index_q;
     else if (walker_gnt) ram_addr = table_addr_i;
     else ram_addr = RowWidth'(ptr_req_i.list_index);
+  end
+
+  always_comb begin
+    ram_wdata = entry_data;
+    if (mark_write) begin
+      ram_wdata = ram_rdata;
+      ram_wdata[ErasedBit] = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -129,7 +195,9 @@ module ev_rdma_ptab #(
       prefer_lookup_q  <= 1'b0;
       lookup_pending_q <= 1'b0;
     end else begin
-      if (table_req_i && ptr_req_valid_i && !writer_req) prefer_lookup_q <= walker_gnt;
+      if (table_req_i && ptr_req_valid_i && (walker_gnt || lookup_gnt)) begin
+        prefer_lookup_q <= walker_gnt;
+      end
       lookup_pending_q <= lookup_gnt;
     end
   end
@@ -140,9 +208,9 @@ module ev_rdma_ptab #(
   ) u_table (
       .clk_i  (clk_i),
       .req_i  (ram_req),
-      .we_i   (writer_req),
+      .we_i   (writer_req || mark_write),
       .addr_i (ram_addr),
-      .wdata_i(entry_data),
+      .wdata_i(ram_wdata),
       .rdata_o(ram_rdata)
   );
 
@@ -160,22 +228,30 @@ module ev_rdma_ptab #(
   assign position = (IndexWidth'(entry) < k_i) ? IndexWidth'(entry) + t_i :
       IndexWidth'(entry) - k_i;
 
+  // A mark of a row that is already bad changes neither the set nor the count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      erased_q <= '0;
-      erased_count_q <= '0;
+      bad_q <= '0;
+      located_q <= '0;
+      bad_count_q <= '0;
     end else if (clear_i) begin
-      erased_q <= '0;
-      erased_count_q <= '0;
+      bad_q <= '0;
+      located_q <= '0;
+      bad_count_q <= '0;
     end else if (writer_req && entry_data[ErasedBit]) begin
-      erased_q[RowWidth'(position)] <= 1'b1;
-      erased_count_q <= erased_count_q + IndexWidth'(1);
+      bad_q[RowWidth'(position)] <= 1'b1;
+      bad_count_q <= bad_count_q + IndexWidth'(1);
+    end else if (mark_write && !bad_q[mark_row_q]) begin
+      bad_q[mark_row_q] <= 1'b1;
+      located_q[mark_row_q] <= 1'b1;
+      bad_count_q <= bad_count_q + IndexWidth'(1);
     end
   end
 
-  assign erased_rows_o = erased_q;
-  assign erased_count_o = erased_count_q;
-  assign busy_o = held_q;
+  assign bad_rows_o = bad_q;
+  assign bad_count_o = bad_count_q;
+  assign located_rows_o = located_q;
+  assign busy_o = held_q || (mark_state_q != MarkIdle);
 
   // Assertions
   a_lookup_in_list :
@@ -192,9 +268,21 @@ module ev_rdma_ptab #(
 
   a_one_port_user :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {writer_req, walker_gnt, lookup_gnt}
+      {writer_req, mark_read, mark_write, walker_gnt, lookup_gnt}
   ))
   else $error("ev_rdma_ptab: two users on the table port");
+
+  a_mark_in_list :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mark_valid_i && mark_ready_o |-> IndexWidth'(mark_row_i) < n_i)
+  else $error("ev_rdma_ptab: located row past the list");
+
+  a_mark_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mark_valid_i && !mark_ready_o |=> mark_valid_i && $stable(
+      mark_row_i
+  ))
+  else $error("ev_rdma_ptab: mark dropped or changed before it was accepted");
 
   a_position_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

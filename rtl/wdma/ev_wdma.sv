@@ -1,10 +1,11 @@
 // AXI4 write manager of Eaves-RS.
 // Write commands wait in four slots while the front end turns their rows into
-// 64-byte row beats, each with its byte address. Every row beat is realigned into
-// one or two lines and written as one burst of one or two beats (two bursts at a
-// 4 KiB boundary), each burst with its own ID, so up to 32 writes are in flight.
-// B responses count down their command, which ends in command order once its last
-// row beat has been issued and every B has returned.
+// 64-byte row beats, each with its byte address. A run of consecutive beats of one
+// row (a whole generated row, or a group of XformRunBeats beats from ev_xform) is
+// realigned into consecutive lines and written as one burst per 4 KiB page. A lone
+// beat becomes one burst of one or two lines. Every burst has its own ID, so up to 32
+// writes are in flight. B responses count down their command, which ends in command
+// order once its last row beat has been issued and every B has returned.
 module ev_wdma #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
     parameter type axi_req_t = ev_pkg::axi_req_t,
@@ -19,7 +20,10 @@ module ev_wdma #(
     parameter type cpl_write_req_t = ev_pkg::cpl_write_req_t,
     parameter type cpl_write_rsp_t = ev_pkg::cpl_write_rsp_t,
     parameter type ptr_lookup_req_t = ev_pkg::ptr_lookup_req_t,
-    parameter type ptr_lookup_rsp_t = ev_pkg::ptr_lookup_rsp_t
+    parameter type ptr_lookup_rsp_t = ev_pkg::ptr_lookup_rsp_t,
+    // Beats of one row that ev_xform sends back to back (see the unit section); 1 means
+    // any order
+    parameter int unsigned XformRunBeats = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -89,6 +93,9 @@ module ev_wdma #(
   localparam int unsigned Bytes = ev_pkg::AxiBeatBytes;
   localparam int unsigned LineWidth = ev_pkg::HostAddrWidth - $clog2(Bytes);
   localparam int unsigned IdIndexWidth = $clog2(Cfg.max_writes);
+  localparam int unsigned LgBeatSyms = $clog2(Cfg.axi_data_width / Cfg.sym_width);
+  localparam int unsigned RunItemsWidth = ColWidth - LgBeatSyms + 2;
+  localparam int unsigned RunBytesWidth = ColWidth + SymShift + 1;
 
   // Command slot as the submodules see it
   typedef struct packed {
@@ -118,6 +125,9 @@ module ev_wdma #(
     logic [ev_pkg::AxiDataWidth-1:0] data;
     logic last;
     logic null_item;
+    logic run_start;
+    logic [RunItemsWidth-1:0] run_items;
+    logic [RunBytesWidth-1:0] run_bytes;
   } item_t;
 
   typedef struct packed {
@@ -132,6 +142,9 @@ module ev_wdma #(
     logic second_used;
     logic split;
     logic last;
+    logic run;
+    logic aw;
+    logic [AxiLenWidth-1:0] len;
   } burst_t;
 
   typedef struct packed {
@@ -206,6 +219,7 @@ module ev_wdma #(
   logic front_item_ready;
   item_t front_item;
   logic front_busy;
+  logic front_run_open;
   logic item_valid;
   logic item_ready;
   item_t item;
@@ -233,6 +247,9 @@ module ev_wdma #(
 
   ev_wdma_front #(
       .Cfg             (Cfg),
+      .XformRunBeats   (XformRunBeats),
+      .RunItemsWidth   (RunItemsWidth),
+      .RunBytesWidth   (RunBytesWidth),
       .slot_t          (slot_t),
       .item_t          (item_t),
       .row_beat_t      (row_beat_t),
@@ -274,10 +291,11 @@ module ev_wdma #(
       .item_valid_o       (front_item_valid),
       .item_ready_i       (front_item_ready),
       .item_o             (front_item),
+      .run_open_o         (front_run_open),
       .busy_o             (front_busy)
   );
 
-  // Completion record: one at a time, ahead of the front end
+  // Completion record: one at a time, ahead of the front end but never inside a run
   typedef enum logic [1:0] {
     RecordIdle,
     RecordWait,
@@ -288,14 +306,15 @@ module ev_wdma #(
   logic record_take;
   logic record_error_q;
 
-  assign cpl_req_ready_o = active_q && (record_state_q == RecordIdle) && item_ready;
+  assign cpl_req_ready_o = active_q && (record_state_q == RecordIdle) && item_ready &&
+      !front_run_open;
   assign record_take = cpl_req_valid_i && cpl_req_ready_o;
 
   always_comb begin
     item_valid = front_item_valid;
     item = front_item;
     front_item_ready = item_ready;
-    if (cpl_req_valid_i && record_state_q == RecordIdle && active_q) begin
+    if (cpl_req_valid_i && record_state_q == RecordIdle && active_q && !front_run_open) begin
       item_valid = 1'b1;
       item = '0;
       item.kind = ItemRecord;
@@ -310,8 +329,10 @@ module ev_wdma #(
   end
 
   ev_wdma_addr #(
-      .slot_t (slot_t),
-      .item_t (item_t),
+      .RunItemsWidth(RunItemsWidth),
+      .RunBytesWidth(RunBytesWidth),
+      .slot_t(slot_t),
+      .item_t(item_t),
       .burst_t(burst_t)
   ) u_addr (
       .clk_i        (clk_i),

@@ -3,7 +3,9 @@
 // back from a scratchpad half, zero rows, or the status stream. Shard rows get
 // their address from a pointer lookup, then every beat leaves as one item with
 // its base address, byte offset, byte enables and the number of bytes left in the
-// shard. Items of a cancelled command are dropped on the way.
+// shard. The first item of a run of consecutive beats of one row also carries the
+// run's item count and byte length, and the output stays with the run's source
+// until its last item has left. Items of a cancelled command are dropped on the way.
 module ev_wdma_front #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
     parameter type slot_t = logic,
@@ -14,6 +16,9 @@ module ev_wdma_front #(
     parameter type spad_rd_rsp_t = logic,
     parameter type ptr_lookup_req_t = logic,
     parameter type ptr_lookup_rsp_t = logic,
+    parameter int unsigned XformRunBeats = 1,
+    parameter int unsigned RunItemsWidth = 8,
+    parameter int unsigned RunBytesWidth = 16,
     localparam int unsigned SlotWidth = ev_wdma_pkg::SlotWidth,
     localparam int unsigned IndexWidth = ev_pkg::ShardIndexWidth
 ) (
@@ -63,6 +68,9 @@ module ev_wdma_front #(
     input  logic  item_ready_i,
     output item_t item_o,
 
+    // A run has started at the output and its last item has not left yet
+    output logic run_open_o,
+
     output logic busy_o
 );
   import ev_wdma_pkg::*;
@@ -83,6 +91,14 @@ module ev_wdma_front #(
     FrontRun
   } front_state_e;
 
+  // Source of an output item
+  typedef enum logic [1:0] {
+    SourceNone,
+    SourceRead,
+    SourceRow,
+    SourceDirect
+  } source_e;
+
   // One beat, or one generated row, between intake and lookup
   typedef struct packed {
     logic [SlotWidth-1:0] slot;
@@ -96,6 +112,9 @@ module ev_wdma_front #(
     logic [ev_pkg::AxiDataWidth-1:0] data;
     logic last;
     logic null_item;
+    logic run_start;
+    logic [RunItemsWidth-1:0] run_items;
+    logic [ColWidth:0] run_cols;
   } stage_t;
 
   // Scratchpad read in flight: the item without its data
@@ -108,6 +127,9 @@ module ev_wdma_front #(
     logic [Bytes-1:0] enable;
     logic last;
     logic null_item;
+    logic run_start;
+    logic [RunItemsWidth-1:0] run_items;
+    logic [RunBytesWidth-1:0] run_bytes;
   } tag_t;
 
   // Byte enables of a beat from its symbol enables
@@ -153,6 +175,7 @@ module ev_wdma_front #(
   logic f2_erased_q;
   logic [PosWidth:0] f2_offset_q;
   logic [LimitWidth-1:0] f2_limit_q;
+  logic [RunBytesWidth-1:0] f2_run_bytes_q;
   logic [ev_pkg::HostAddrWidth-1:0] f2_addr;
   logic f2_erased;
   logic f2_ready;
@@ -176,6 +199,25 @@ module ev_wdma_front #(
   // Intake into the first stage
   logic f1_free;
   assign f1_free = !f1_valid_q || f1_advance;
+
+  // Group of XformRunBeats beats that an ev_xform beat starts
+  logic [ColWidth:0] beat_index;
+  logic [ColWidth:0] group_items;
+  logic [ColWidth:0] group_cols;
+  logic group_first;
+
+  assign beat_index  = (ColWidth + 1)'(beat_i.col) >> LgBeatSyms;
+  assign group_first = ((beat_index & (ColWidth + 1)'(XformRunBeats - 1)) == '0);
+  always_comb begin
+    logic [ColWidth:0] beats_left;
+    logic [ColWidth:0] cols_left;
+    beats_left = beats_per_row_q - beat_index;
+    cols_left = (ColWidth + 1)'(cmd.col_count) - (ColWidth + 1)'(beat_i.col);
+    group_items = (beats_left < (ColWidth + 1)'(XformRunBeats)) ? beats_left :
+        (ColWidth + 1)'(XformRunBeats);
+    group_cols = (cols_left < (ColWidth + 1)'(XformRunBeats * BeatSyms)) ? cols_left :
+        (ColWidth + 1)'(XformRunBeats * BeatSyms);
+  end
 
   always_comb begin
     logic [IndexWidth-1:0] position;
@@ -204,6 +246,10 @@ module ev_wdma_front #(
       intake_item.sym_en = beat_i.sym_en;
       intake_item.data = beat_i.data;
       intake_item.last = intake_last;
+      intake_item.run_start = (XformRunBeats > 1) && group_first &&
+          (group_items > (ColWidth + 1)'(1));
+      intake_item.run_items = RunItemsWidth'(group_items);
+      intake_item.run_cols = group_cols;
     end else if (run_rows) begin
       intake = f1_free;
       intake_last = empty_q || (rows_left_q == IndexWidth'(1));
@@ -304,9 +350,22 @@ module ev_wdma_front #(
     end
   end
 
-  // Byte offset and bytes left in the shard (or the status array)
+  // Byte offset and bytes left in the shard (or the status array), and the byte
+  // length of a run that the item starts
   logic [PosWidth:0] f1_offset;
   logic [LimitWidth-1:0] f1_limit;
+  logic [RunBytesWidth-1:0] f1_run_bytes;
+  always_comb begin
+    logic [LeftWidth-1:0] shard_left;
+    shard_left = LeftWidth'(shard_cols_i) - LeftWidth'(f1_q.pos);
+    if (shard_left[LeftWidth-1] || shard_left == '0) begin
+      f1_run_bytes = '0;
+    end else if (shard_left < LeftWidth'(f1_q.run_cols)) begin
+      f1_run_bytes = RunBytesWidth'(shard_left) << SymShift;
+    end else begin
+      f1_run_bytes = RunBytesWidth'(f1_q.run_cols) << SymShift;
+    end
+  end
   always_comb begin
     if (f1_q.kind == ItemStatus) begin
       f1_offset = (PosWidth + 1)'(f1_q.pos);
@@ -332,12 +391,14 @@ module ev_wdma_front #(
       f2_erased_q <= 1'b0;
       f2_offset_q <= '0;
       f2_limit_q <= '0;
+      f2_run_bytes_q <= '0;
     end else if (f1_advance) begin
       f2_valid_q <= 1'b1;
       f2_q <= f1_q;
       f2_got_q <= 1'b0;
       f2_offset_q <= f1_offset;
       f2_limit_q <= f1_limit;
+      f2_run_bytes_q <= f1_run_bytes;
     end else if (f2_advance) begin
       f2_valid_q <= 1'b0;
       f2_got_q   <= 1'b0;
@@ -354,6 +415,10 @@ module ev_wdma_front #(
   logic e_skip_q;
   logic [ColWidth:0] e_col_q;
   logic [PosWidth-1:0] e_abs_q;
+  logic [RunItemsWidth-1:0] e_run_items_q;
+  logic [RunBytesWidth-1:0] e_run_bytes_q;
+  logic [RunItemsWidth-1:0] load_run_items;
+  logic [RunBytesWidth-1:0] load_run_bytes;
   logic e_dead;
   logic e_spad;
   logic e_last_beat;
@@ -388,6 +453,26 @@ module ev_wdma_front #(
     end
     e_tag.last = e_q.last && (e_skip_q || e_last_beat);
     e_tag.null_item = e_skip_q;
+    e_tag.run_start = !e_skip_q && (e_col_q == '0) && (e_run_items_q > RunItemsWidth'(1)) &&
+        (e_run_bytes_q != '0);
+    e_tag.run_items = e_run_items_q;
+    e_tag.run_bytes = e_run_bytes_q;
+  end
+
+  // A generated row is one run: all of its beats, up to the end of the shard
+  always_comb begin
+    logic [LeftWidth-1:0] shard_left;
+    logic [ColWidth:0] row_cols;
+    row_cols = (ColWidth + 1)'(slots_i[f2_q.slot].col_count);
+    shard_left = LeftWidth'(shard_cols_i) - LeftWidth'(slots_i[f2_q.slot].col_base);
+    load_run_items = RunItemsWidth'((row_cols + (ColWidth + 1)'(BeatSyms - 1)) >> LgBeatSyms);
+    if (shard_left[LeftWidth-1] || shard_left == '0) begin
+      load_run_bytes = '0;
+    end else if (shard_left < LeftWidth'(row_cols)) begin
+      load_run_bytes = RunBytesWidth'(shard_left) << SymShift;
+    end else begin
+      load_run_bytes = RunBytesWidth'(row_cols) << SymShift;
+    end
   end
 
   // Zero rows leave directly, scratchpad rows through a read and the tag FIFO
@@ -413,6 +498,9 @@ module ev_wdma_front #(
     e_item.data = '0;
     e_item.last = e_tag.last;
     e_item.null_item = e_tag.null_item;
+    e_item.run_start = e_tag.run_start;
+    e_item.run_items = e_tag.run_items;
+    e_item.run_bytes = e_tag.run_bytes;
   end
 
   assign e_item_valid = e_valid_q && !e_dead && !e_spad && (!e_skip_q || e_q.last);
@@ -440,6 +528,8 @@ module ev_wdma_front #(
       e_skip_q <= 1'b0;
       e_col_q <= '0;
       e_abs_q <= '0;
+      e_run_items_q <= '0;
+      e_run_bytes_q <= '0;
       spad_hold_q <= 1'b0;
     end else begin
       spad_hold_q <= spad_rd_req_valid_o && !spad_rd_req_ready_i;
@@ -450,6 +540,8 @@ module ev_wdma_front #(
         e_skip_q <= slots_i[f2_q.slot].only_bad && !f2_erased;
         e_col_q <= '0;
         e_abs_q <= PosWidth'(slots_i[f2_q.slot].col_base);
+        e_run_items_q <= load_run_items;
+        e_run_bytes_q <= load_run_bytes;
       end else if (e_finish) begin
         e_valid_q <= 1'b0;
       end else if (e_emit) begin
@@ -504,6 +596,9 @@ module ev_wdma_front #(
     j_item.data = spad_rd_rsp_i.data;
     j_item.last = tag_head.last;
     j_item.null_item = tag_head.null_item;
+    j_item.run_start = tag_head.run_start;
+    j_item.run_items = tag_head.run_items;
+    j_item.run_bytes = tag_head.run_bytes;
   end
 
   // Second-stage items that go straight out
@@ -523,6 +618,9 @@ module ev_wdma_front #(
     d_item.data = f2_q.data;
     d_item.last = f2_q.last;
     d_item.null_item = f2_q.null_item;
+    d_item.run_start = f2_q.run_start && (f2_run_bytes_q != '0);
+    d_item.run_items = f2_q.run_items;
+    d_item.run_bytes = f2_run_bytes_q;
   end
   assign d_item_valid = f2_valid_q && !f2_q.row_mode && f2_ready && !f2_dead;
 
@@ -535,29 +633,60 @@ module ev_wdma_front #(
     end
   end
 
-  // Output: the oldest sources first
+  // Output: the oldest sources first, except that an open run keeps its source
+  source_e run_source_q;
+  logic [RunItemsWidth-1:0] run_left_q;
+  logic [SlotWidth-1:0] run_slot_q;
+  logic run_open;
+  source_e out_source;
+
+  assign run_open = (run_left_q != '0) && !slots_i[run_slot_q].dead;
+
   always_comb begin
     j_item_ready = 1'b0;
     e_item_ready = 1'b0;
     d_item_ready = 1'b0;
     item_valid_o = 1'b0;
     item_o = d_item;
-    if (j_item_valid) begin
+    out_source = SourceNone;
+    if (j_item_valid && (!run_open || run_source_q == SourceRead)) begin
       item_valid_o = 1'b1;
       item_o = j_item;
       j_item_ready = item_ready_i;
-    end else if (e_item_valid) begin
+      out_source = SourceRead;
+    end else if (e_item_valid && (!run_open || run_source_q == SourceRow)) begin
       item_valid_o = 1'b1;
       item_o = e_item;
       e_item_ready = item_ready_i;
-    end else if (d_item_valid) begin
+      out_source = SourceRow;
+    end else if (d_item_valid && (!run_open || run_source_q == SourceDirect)) begin
       item_valid_o = 1'b1;
       item_o = d_item;
       d_item_ready = item_ready_i;
+      out_source = SourceDirect;
     end
   end
 
-  assign busy_o = (state_q != FrontIdle) || f1_valid_q || f2_valid_q || e_valid_q || tag_valid;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_source_q <= SourceNone;
+      run_left_q   <= '0;
+      run_slot_q   <= '0;
+    end else if (item_valid_o && item_ready_i && item_o.run_start) begin
+      run_source_q <= out_source;
+      run_left_q   <= item_o.run_items - RunItemsWidth'(1);
+      run_slot_q   <= item_o.slot;
+    end else if (!run_open) begin
+      run_left_q <= '0;
+    end else if (item_valid_o && item_ready_i) begin
+      run_left_q <= run_left_q - RunItemsWidth'(1);
+    end
+  end
+
+  assign run_open_o = run_open;
+
+  assign busy_o = (state_q != FrontIdle) || f1_valid_q || f2_valid_q || e_valid_q || tag_valid ||
+      run_open;
 
   // Reads out at ev_spad. A null tag ahead of them does not wait for data.
   logic [$clog2(TagDepth+1)-1:0] spad_reads_q;
@@ -595,6 +724,11 @@ module ev_wdma_front #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       spad_rd_rsp_valid_i |-> spad_reads_q != '0)
   else $error("ev_wdma_front: scratchpad data with no read outstanding");
+
+  a_run_continues :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      run_open && item_valid_o |-> !item_o.run_start && item_o.slot == run_slot_q)
+  else $error("ev_wdma_front: run broken by another item");
 
   a_tag_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag_push |-> tag_in_ready)

@@ -1,7 +1,10 @@
-// AW issue of ev_wdma: the AW register, ID allocation, the ID context table and
-// the W FIFO. A burst is started when its AW is loaded, and its W beats enter the
+// AW issue of ev_wdma: the AW register, the ID context table (ev_id_ctx) and the
+// W FIFO. A burst is started when its AW is loaded, and its W beats enter the
 // FIFO from that cycle on and are always sent, even if the command is cancelled
-// meanwhile. Room in the FIFO is reserved for the whole burst when the AW loads.
+// meanwhile. A lone beat's burst has its FIFO room reserved when the AW loads. A
+// run's burst takes its AW with the first line and its other lines one by one as
+// they come; the line that opens a burst of a cancelled command is dropped with
+// every line that follows it up to the next burst.
 module ev_wdma_issue #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
     parameter type slot_t = logic,
@@ -33,11 +36,8 @@ module ev_wdma_issue #(
     output ev_pkg::axi_w_t  w_o,
     input  logic            w_ready_i,
 
-    // Context of a B response's ID, and the ID's release. IDs at and above
-    // max_writes are never issued, so their upper bits go unread.
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Context of a B response's ID, and the ID's release
     input  logic [IdWidth-1:0] ctx_rd_id_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output ctx_t               ctx_rd_o,
     input  logic               free_valid_i,
     input  logic [IdWidth-1:0] free_id_i,
@@ -65,8 +65,9 @@ module ev_wdma_issue #(
   } issue_state_e;
 
   issue_state_e state_q;
+  logic [AxiLenWidth-1:0] open_left_q;
+  logic skip_q;
   logic [NumIds-1:0] busy_q;
-  ctx_t [NumIds-1:0] ctx_q;
   logic aw_valid_q;
   ev_pkg::axi_ax_t aw_q;
   logic [CreditWidth-1:0] credit_q;
@@ -88,8 +89,6 @@ module ev_wdma_issue #(
   logic w_in_ready;
   logic w_pop;
 
-  assign any_free = (busy_q != '1);
-  assign alloc_id = IdWidth'(lowest_set(MaxIds'(~busy_q)));
   assign dead = (burst_i.kind == ItemShard) && (slots_i[burst_i.slot].dead || stop_i);
   assign both_one_burst = burst_i.first_used && burst_i.second_used && !burst_i.split;
   assign aw_room = active_i && (!aw_valid_q || aw_ready_i) && any_free;
@@ -106,7 +105,27 @@ module ev_wdma_issue #(
     w_in.data = burst_i.data;
     w_in.strb = burst_i.first_strb;
     w_in.last = 1'b1;
-    if (burst_valid_i) begin
+    if (burst_valid_i && burst_i.run) begin
+      // One line of a run
+      w_in.strb = burst_i.first_strb;
+      if (burst_i.aw) begin
+        if (dead) begin
+          finish = 1'b1;
+        end else begin
+          load_len = burst_i.len;
+          w_in.last = (burst_i.len == '0);
+          load = aw_room && (credit_q != '0);
+          w_push = load;
+          finish = load;
+        end
+      end else if (skip_q) begin
+        finish = 1'b1;
+      end else begin
+        w_in.last = (open_left_q == AxiLenWidth'(1));
+        w_push = (credit_q != '0);
+        finish = w_push;
+      end
+    end else if (burst_valid_i) begin
       unique case (state_q)
         IssueFirst: begin
           if (dead || (!burst_i.first_used && !burst_i.second_used)) begin
@@ -155,8 +174,23 @@ module ev_wdma_issue #(
       state_q <= IssueFirst;
     end else if (finish) begin
       state_q <= IssueFirst;
-    end else if (load && state_q == IssueFirst) begin
+    end else if (load && state_q == IssueFirst && !burst_i.run) begin
       state_q <= both_one_burst ? IssueSecondBeat : IssueSecondBurst;
+    end
+  end
+
+  // Lines still owed to the open burst of a run, and the lines of a dropped one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_left_q <= '0;
+      skip_q <= 1'b0;
+    end else if (burst_valid_i && burst_i.run && finish) begin
+      if (burst_i.aw) begin
+        open_left_q <= load ? burst_i.len : '0;
+        skip_q <= !load;
+      end else if (!skip_q) begin
+        open_left_q <= open_left_q - AxiLenWidth'(1);
+      end
     end
   end
 
@@ -195,23 +229,24 @@ module ev_wdma_issue #(
   assign aw_event_o = load_ctx;
 
   // ID contexts
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q <= '0;
-      ctx_q  <= '0;
-    end else begin
-      for (int unsigned id = 0; id < NumIds; id++) begin
-        if (load && alloc_id == IdWidth'(id)) begin
-          busy_q[id] <= 1'b1;
-          ctx_q[id]  <= load_ctx;
-        end else if (free_valid_i && free_id_i == IdWidth'(id)) begin
-          busy_q[id] <= 1'b0;
-        end
-      end
-    end
-  end
+  ev_id_ctx #(
+      .NumIds (NumIds),
+      .IdWidth(IdWidth),
+      .ctx_t  (ctx_t)
+  ) u_id_ctx (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .any_free_o  (any_free),
+      .alloc_id_o  (alloc_id),
+      .alloc_i     (load),
+      .alloc_ctx_i (load_ctx),
+      .free_valid_i(free_valid_i),
+      .free_id_i   (free_id_i),
+      .rd_id_i     (ctx_rd_id_i),
+      .rd_ctx_o    (ctx_rd_o),
+      .busy_o      (busy_q)
+  );
 
-  assign ctx_rd_o   = ctx_q[IdIndexWidth'(ctx_rd_id_i)];
   assign ids_busy_o = busy_q;
 
   // W FIFO with room reserved per burst
@@ -231,16 +266,25 @@ module ev_wdma_issue #(
 
   assign w_pop = w_valid_o && w_ready_i;
 
+  // A lone burst reserves all of its beats at the AW, a run takes one line at a time
+  logic [CreditWidth-1:0] credit_take;
+  always_comb begin
+    credit_take = '0;
+    if (load) credit_take = load_beats;
+    else if (w_push && burst_i.run) credit_take = CreditWidth'(1);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= CreditWidth'(WDepth);
     end else begin
-      credit_q <= credit_q - (load ? load_beats : '0) + CreditWidth'(w_pop);
+      credit_q <= credit_q - credit_take + CreditWidth'(w_pop);
     end
   end
 
-  assign mid_burst_o = (state_q != IssueFirst);
-  assign busy_o = aw_valid_q || w_valid_o || (busy_q != '0) || (state_q != IssueFirst);
+  assign mid_burst_o = (state_q != IssueFirst) || (open_left_q != '0);
+  assign busy_o = aw_valid_q || w_valid_o || (busy_q != '0) || (state_q != IssueFirst) ||
+      (open_left_q != '0);
 
   // W bursts whose AW has been loaded, for the ordering check
   logic [CreditWidth:0] w_bursts_q;
@@ -270,8 +314,8 @@ module ev_wdma_issue #(
   a_aw_shape :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       aw_valid_o |-> aw_o.size == ev_pkg::AxiSize64B && aw_o.burst == ev_pkg::AxiBurstIncr &&
-      aw_o.addr[5:0] == '0 && aw_o.len <= 8'd1)
-  else $error("ev_wdma_issue: AW is not an aligned full-width burst of one or two beats");
+      aw_o.addr[5:0] == '0 && 32'(aw_o.len) < ev_pkg::AxiPageBytes / Bytes)
+  else $error("ev_wdma_issue: AW is not an aligned full-width burst inside one page");
 
   a_aw_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -296,7 +340,24 @@ module ev_wdma_issue #(
       free_valid_i |-> busy_q[IdIndexWidth'(free_id_i)])
   else $error("ev_wdma_issue: B response for an ID that is not outstanding");
 
+  // Lines of a run may be empty: its tail past col_count, or the rest of a cancelled run
   a_strobe_nonempty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_push |-> w_in.strb != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_push && !burst_i.run |-> w_in.strb != '0)
   else $error("ev_wdma_issue: W beat without a strobe");
+
+  a_run_line_in_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      burst_valid_i && burst_i.run && !burst_i.aw && !skip_q |-> open_left_q != '0)
+  else $error("ev_wdma_issue: line of a run with no burst open");
+
+  a_run_burst_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      burst_valid_i && burst_i.run && burst_i.aw |-> open_left_q == '0)
+  else $error("ev_wdma_issue: burst opened before the previous one got all its lines");
+
+  a_lone_after_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      burst_valid_i && !burst_i.run |-> open_left_q == '0)
+  else $error("ev_wdma_issue: lone beat inside an open burst");
 endmodule

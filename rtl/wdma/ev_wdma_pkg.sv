@@ -23,21 +23,10 @@ package ev_wdma_pkg;
   // Field widths of the unit structs and of AXI
   localparam int unsigned LgColsWidth = 4;
   localparam int unsigned AxiLenWidth = 8;
-  localparam int unsigned MaxIds = 1 << ev_pkg::AxiIdWidth;
 
   // Bytes of a beat still inside the target, 0 to 64
   localparam int unsigned LimitWidth = $clog2(ev_pkg::AxiBeatBytes) + 1;
   localparam int unsigned LeftWidth = ev_pkg::ShardBytesWidth + 2;
-
-  // Lowest set bit of a request vector, for ID allocation
-  function automatic int unsigned lowest_set(logic [MaxIds-1:0] vector);
-    int unsigned index;
-    index = 0;
-    for (int i = MaxIds - 1; i >= 0; i--) begin
-      if (vector[i]) index = i;
-    end
-    return index;
-  endfunction
 
   // Bytes left before a limit, clamped to one beat
   function automatic logic [LimitWidth-1:0] clamp_beat(logic [LeftWidth-1:0] left);

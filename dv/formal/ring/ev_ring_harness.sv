@@ -6,7 +6,10 @@ module ev_ring_harness
     parameter int unsigned NumActive = 2,
     parameter int unsigned LgRing = 1,
     parameter int unsigned LgCq = 1,
-    parameter bit FetchErrors = 1'b1
+    parameter bit FetchErrors = 1'b1,
+    // Cycles of reset at the start of a proof: two is what the reset synchronizer in
+    // front of ev_csr gives, one is the shortest reset that the block must survive
+    parameter int unsigned ResetCycles = 2
 ) (
     input logic    clk_i,
     input logic    rst_ni,
@@ -20,7 +23,8 @@ module ev_ring_harness
     output logic ack_o,
     output logic rerun_after_abort_o,
     output logic ring_wrap_o,
-    output logic cq_full_o
+    output logic cq_full_o,
+    output logic overlap_o
 );
 
   localparam int unsigned RingIndexWidth = ev_pkg::RingIndexWidth;
@@ -218,7 +222,6 @@ module ev_ring_harness
   count_t                  [  NumActive-1:0] ack_stall_q;
 
   logic                                      out_valid_q;
-  logic                                      out_fetch_error_q;
   logic                    [ QueueWidth-1:0] out_queue_q;
   ring_index_t                               out_ring_q;
   tag_t                                      out_tag_q;
@@ -226,6 +229,9 @@ module ev_ring_harness
   ev_pkg::cpl_status_e                       out_end_status_q;
   logic                                      out_abort_seen_q;
   logic                                      out_abort_effect_q;
+  logic                                      rec_valid_q;
+  logic                                      rec_fetch_error_q;
+  logic                    [ QueueWidth-1:0] rec_queue_q;
 
   count_t                                    end_stall_q;
   count_t                                    record_stall_q;
@@ -308,7 +314,7 @@ module ev_ring_harness
     for (int unsigned queue = 0; queue < NumActive; queue++) begin
       tail_written[queue] = tail_inflight_q[queue] ? tail_new_q[queue] : tail_q[queue];
       fetch_error_pending[queue] = (buf_state_q[queue] != BufEmpty && buf_error_q[queue]) ||
-          (out_valid_q && out_fetch_error_q && 32'(out_queue_q) == queue);
+          (rec_valid_q && rec_fetch_error_q && 32'(rec_queue_q) == queue);
       enable_allowed[queue] = !aborting_q[queue] && (surely_on_q[queue] || surely_off_q[queue]) &&
           !fetch_error_pending[queue] && (halt_grace_q[queue] == '0);
       abort_allowed[queue] = irq_enabled_q[queue] && !irq[queue] && !aborting_q[queue];
@@ -421,8 +427,8 @@ module ev_ring_harness
           32'(cur_queue_q) == queue;
       irq_rise[queue] = irq[queue] && !irq_prev_q[queue];
       ack[queue] = irq_rise[queue] && aborting_q[queue];
-      halt_now[queue] = cpl_rsp_fire && out_valid_q && out_fetch_error_q &&
-          32'(out_queue_q) == queue;
+      halt_now[queue] = cpl_rsp_fire && rec_valid_q && rec_fetch_error_q &&
+          32'(rec_queue_q) == queue;
     end
   end
 
@@ -431,14 +437,25 @@ module ev_ring_harness
   assign consume_start = host_start && pick_kind == WrConsume;
   assign consume_effect = host_effect && cur_kind_q == WrConsume;
 
-  // Completion ring occupancy
+  // Completion ring occupancy. A record that has been offered and not yet answered
+  // holds the slot at CQ_PROD, so a job dispatched beside it needs a second free slot.
   ring_index_t cq_next;
+  ring_index_t cq_need;
   logic        cq_free_old;
   logic        cq_free_any;
 
+  function automatic logic cq_has_room(ring_index_t cons, ring_index_t need);
+    return 32'((cq_prod_q - cons) & CqMask) + 32'(need) < (1 << LgCq);
+  endfunction
+
   assign cq_next = (cq_prod_q + 1'b1) & CqMask;
+  assign cq_need = rec_valid_q ? ring_index_t'(2) : ring_index_t'(1);
   assign cq_free_old = (cq_next != cq_cons_q);
-  assign cq_free_any = cq_free_old || (cq_cons_inflight_q && cq_next != cq_cons_new_q);
+  assign cq_free_any = cq_has_room(
+      cq_cons_q, cq_need
+  ) || (cq_cons_inflight_q && cq_has_room(
+      cq_cons_new_q, cq_need
+  ));
 
   // Record owner: the ended job, or a fetch error that the harness saw arrive
   logic record_for_job;
@@ -447,7 +464,7 @@ module ev_ring_harness
   logic record_queue_ok;
 
   assign record_queue_ok = (32'(record_queue) < NumActive);
-  assign record_for_job = out_valid_q && !out_fetch_error_q && out_phase_q == OutEnded;
+  assign record_for_job = out_valid_q && out_phase_q == OutEnded;
   assign record_job_match = 32'(record_queue) == 32'(out_queue_q) && record_ring == out_ring_q &&
       cpl_req.record.tag == out_tag_q && (record_status == out_end_status_q ||
       (record_status == ev_pkg::CplAborted && out_abort_seen_q));
@@ -506,18 +523,19 @@ module ev_ring_harness
           surely_on_q[queue] && buf_state_q[queue] == BufEmpty && !fetch_busy_q[queue] &&
           !tail_inflight_q[queue] && tail_q[queue] != head_q[queue] &&
           halt_grace_q[queue] == '0 && error_grace_q[queue] == '0 &&
-          !(out_valid_q && out_fetch_error_q && 32'(out_queue_q) == queue) && !fetch_req_valid;
+          !(rec_valid_q && rec_fetch_error_q && 32'(rec_queue_q) == queue) && !fetch_req_valid;
       ack_stall[queue] = aborting_q[queue] && abort_effect_q[queue] &&
-          !(out_valid_q && 32'(out_queue_q) == queue) && !fetch_busy_q[queue] &&
+          !(out_valid_q && 32'(out_queue_q) == queue) &&
+          !(rec_valid_q && 32'(rec_queue_q) == queue) && !fetch_busy_q[queue] &&
           !(buf_state_q[queue] != BufEmpty && buf_error_q[queue]) && !irq_rise[queue];
     end
   end
 
-  assign dispatch_stall = !out_valid_q && ctrl_sure_q && ctrl_on_q && cq_free_old &&
+  assign dispatch_stall = !out_valid_q && !rec_valid_q && ctrl_sure_q && ctrl_on_q && cq_free_old &&
       (|dispatch_candidate) && !job_start && !cpl_start;
-  assign record_stall = out_valid_q && !out_fetch_error_q && out_phase_q == OutEnded && !cpl_start;
+  assign record_stall = out_valid_q && out_phase_q == OutEnded && !rec_valid_q && !cpl_start;
   assign end_stall = job_end_valid && !job_end_ready;
-  assign forward_stall = out_valid_q && !out_fetch_error_q && out_phase_q == OutRun &&
+  assign forward_stall = out_valid_q && out_phase_q == OutRun &&
       out_abort_effect_q && !job_abort && !job_end_valid;
 
   // Harness state
@@ -559,7 +577,6 @@ module ev_ring_harness
       fetch_stall_q <= '0;
       ack_stall_q <= '0;
       out_valid_q <= 1'b0;
-      out_fetch_error_q <= 1'b0;
       out_queue_q <= '0;
       out_ring_q <= '0;
       out_tag_q <= '0;
@@ -567,6 +584,9 @@ module ev_ring_harness
       out_end_status_q <= ev_pkg::CplOk;
       out_abort_seen_q <= 1'b0;
       out_abort_effect_q <= 1'b0;
+      rec_valid_q <= 1'b0;
+      rec_fetch_error_q <= 1'b0;
+      rec_queue_q <= '0;
       end_stall_q <= '0;
       record_stall_q <= '0;
       dispatch_stall_q <= '0;
@@ -627,10 +647,17 @@ module ev_ring_harness
         if (cq_next == '0) cq_phase_q <= !cq_phase_q;
       end
 
-      // Outstanding job or fetch-error record
+      // Outstanding record: the ended job's once it starts, or a fetch error's
+      if (cpl_rsp_fire) rec_valid_q <= 1'b0;
+      if (cpl_start) begin
+        rec_valid_q <= 1'b1;
+        rec_fetch_error_q <= !record_for_job;
+        rec_queue_q <= record_for_job ? out_queue_q : QueueWidth'(record_queue);
+      end
+
+      // Outstanding job, from its dispatch until its record starts
       if (job_start) begin
         out_valid_q <= 1'b1;
-        out_fetch_error_q <= 1'b0;
         out_queue_q <= job_queue;
         out_ring_q <= job.ring_index;
         out_tag_q <= job.desc.tag;
@@ -638,7 +665,7 @@ module ev_ring_harness
         out_abort_seen_q <= job_queue_ok && (aborting_q[jq] || abort_start[jq]);
         out_abort_effect_q <= 1'b0;
       end else begin
-        if (out_valid_q && !out_fetch_error_q) begin
+        if (out_valid_q) begin
           if (|(abort_start & queue_set_t'(1 << out_queue_q))) out_abort_seen_q <= 1'b1;
           if (|(abort_effect & queue_set_t'(1 << out_queue_q))) out_abort_effect_q <= 1'b1;
         end
@@ -647,19 +674,7 @@ module ev_ring_harness
           out_phase_q <= OutEnded;
           out_end_status_q <= job_end.status;
         end
-        if (cpl_start && record_for_job) out_phase_q <= OutRecord;
-        if (record_error_start) begin
-          out_valid_q <= 1'b1;
-          out_fetch_error_q <= 1'b1;
-          out_queue_q <= QueueWidth'(record_queue);
-          out_ring_q <= record_ring;
-          out_tag_q <= '0;
-          out_phase_q <= OutRecord;
-          out_abort_seen_q <= 1'b0;
-          out_abort_effect_q <= 1'b0;
-        end
-        if (cpl_fire) out_phase_q <= OutRecordTaken;
-        if (cpl_rsp_fire) out_valid_q <= 1'b0;
+        if (cpl_start && record_for_job) out_valid_q <= 1'b0;
       end
 
       // Stall counters
@@ -772,6 +787,7 @@ module ev_ring_harness
 
   // Checks, each read at its own event
   logic       record_order_holds;
+  logic       record_single_holds;
   logic       dispatch_order_holds;
   logic       fetch_slot_holds;
   logic       dispatch_single_holds;
@@ -793,8 +809,10 @@ module ev_ring_harness
   assign fetch_slot_holds = fetch_queue_ok && fetch_req.ring_index == fetch_expected &&
       fetch_address_ok && !fetch_buffer_busy && fetch_ring_nonempty;
 
-  // Nothing lost or duplicated
-  assign dispatch_single_holds = !out_valid_q;
+  // Nothing lost or duplicated. A job may be dispatched beside the previous job's
+  // record, but not beside a fetch-error record, and records go out one at a time.
+  assign dispatch_single_holds = !out_valid_q && !(rec_valid_q && rec_fetch_error_q);
+  assign record_single_holds = !rec_valid_q;
   assign dispatch_entry_holds = job_queue_ok && buf_state_q[jq] != BufEmpty && !buf_error_q[jq] &&
       job.desc.tag == buf_tag_q[jq] && job.ring_index == buf_ring_q[jq];
   assign record_owner_holds = record_for_job ? record_job_match : record_error_match;
@@ -808,10 +826,11 @@ module ev_ring_harness
   // Abort
   assign dispatch_enabled_holds = !job_queue_ok || !surely_off_q[jq];
   assign fetch_enabled_holds = !fetch_queue_ok || !surely_off_q[fq];
-  assign abort_owner_holds = out_valid_q && !out_fetch_error_q && out_abort_seen_q;
+  assign abort_owner_holds = out_valid_q && out_abort_seen_q;
   always_comb begin
     for (int unsigned queue = 0; queue < NumActive; queue++) begin
-      ack_clean_holds[queue] = !(out_valid_q && 32'(out_queue_q) == queue) && !fetch_busy_q[queue];
+      ack_clean_holds[queue] = !(out_valid_q && 32'(out_queue_q) == queue) &&
+          !(rec_valid_q && 32'(rec_queue_q) == queue) && !fetch_busy_q[queue];
       ack_expected_holds[queue] = aborting_q[queue];
     end
   end
@@ -826,14 +845,14 @@ module ev_ring_harness
   assign rerun_after_abort_o = job_start && job_queue_ok && aborted_record_q[jq];
   assign ring_wrap_o = cpl_start && record_queue_ok && record_ring == '0 &&
       wrapped_q[record_queue[ActiveWidth-1:0]];
-  assign cq_full_o = !out_valid_q && (|dispatch_candidate) && !cq_free_old && !cq_cons_inflight_q;
+  assign cq_full_o = !out_valid_q && !rec_valid_q && (|dispatch_candidate) && !cq_free_old &&
+      !cq_cons_inflight_q;
+  assign overlap_o = job_start && rec_valid_q;
 
   // Assertions stay out of the formatter's reach so that one check reads as one line
   // verilog_format: off
 `ifdef FORMAL
-  // Reset for two cycles, the least that the reset synchronizer in front of ev_csr gives,
-  // then the host runs
-  localparam int unsigned ResetCycles = 2;
+  // Reset for ResetCycles cycles, then the host runs
   logic [1:0] formal_cycle = '0;
   always_ff @(posedge clk_i) begin
     if (formal_cycle != '1) formal_cycle <= formal_cycle + 1'b1;
@@ -891,6 +910,7 @@ module ev_ring_harness
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       record_order : assert (!cpl_start || record_order_holds);
+      record_single : assert (!cpl_start || record_single_holds);
       dispatch_order : assert (!job_start || dispatch_order_holds);
       fetch_slot : assert (!fetch_start || fetch_slot_holds);
 
@@ -937,6 +957,15 @@ module ev_ring_harness
       cover_buffer_dropped : cover (formal_buffer_dropped);
     end
   end
+
+  // A completion ring of two slots holds one record, so no job can run beside it
+  if (LgCq > 1) begin : g_overlap_cover
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        cover_overlap : cover (overlap_o);
+      end
+    end
+  end
 `else
   default clocking cb @(posedge clk_i);
   endclocking
@@ -944,6 +973,7 @@ module ev_ring_harness
 
   // Per-queue order
   record_order : assert property (cpl_start |-> record_order_holds);
+  record_single : assert property (cpl_start |-> record_single_holds);
   dispatch_order : assert property (job_start |-> dispatch_order_holds);
   fetch_slot : assert property (fetch_start |-> fetch_slot_holds);
 
@@ -953,7 +983,7 @@ module ev_ring_harness
   record_owner : assert property (cpl_start |-> record_owner_holds);
   fetch_single : assert property (fetch_start |-> fetch_single_holds);
   end_taken : assert property (job_end_valid |-> ##[0:JobEndTaken-1] job_end_ready);
-  record_due : assert property (end_fire |=> ##[0:RecordDue-1] cpl_start);
+  record_due : assert property (not (record_stall [* RecordDue]));
   dispatch_due : assert property (not (dispatch_stall [* DispatchDue]));
 
   // Completion slots

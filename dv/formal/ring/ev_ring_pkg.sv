@@ -7,7 +7,7 @@ package ev_ring_pkg;
   localparam int unsigned CountWidth = 4;
 
   // Cycle bounds of the progress properties
-  localparam int unsigned RecordDue = 8;  // job end accepted to record offered
+  localparam int unsigned RecordDue = 8;  // job ended and no record outstanding to its record
   localparam int unsigned JobEndTaken = 4;  // job end offered to accepted
   localparam int unsigned DispatchDue = 8;  // a dispatchable entry to job or record offered
   localparam int unsigned FetchDue = 8;  // a queue in need of a descriptor to its fetch request
@@ -58,13 +58,11 @@ package ev_ring_pkg;
     BufMaybe   // a disable is under way, the entry may be dispatched or dropped
   } buf_state_e;
 
-  // Life of the one outstanding job or fetch-error record
-  typedef enum logic [2:0] {
+  // Life of the outstanding job until its record starts
+  typedef enum logic [1:0] {
     OutOffer,
     OutRun,
-    OutEnded,
-    OutRecord,
-    OutRecordTaken
+    OutEnded
   } out_phase_e;
 
   // Free choices, one set per cycle: anyseq inputs in the proof, $urandom in simulation

@@ -12,15 +12,15 @@ RING_CSR_RTL = rtl/pkg/ev_pkg.sv $(shell sed -e 's/\#.*//' $(RING_CSR_FILELIST) 
 
 # Proof tasks of ring.sby: one unbounded proof per property and size, then the bounded
 # checks of every property and the covers
-RING_PDR_PROPS = record_order dispatch_entry dispatch_single record_owner record_due end_taken \
+RING_PDR_PROPS = record_order record_single dispatch_entry dispatch_single record_owner record_due end_taken \
 	fetch_single dispatch_slot record_slot dispatch_enabled fetch_enabled ack_clean ack_expected \
 	abort_forward abort_owner abort_held fetch_stable job_stable cpl_stable
 RING_PDR_SIZES = q2_r2
 RING_PDR_TASKS = $(foreach size,$(RING_PDR_SIZES),$(addprefix pdr_$(size)_,$(RING_PDR_PROPS)))
 RING_BMC_TASKS = bmc_q2_r2 bmc_q3_r2 bmc_q2_r4
-RING_COVER_TASKS = cover_q2_r2
+RING_COVER_TASKS = cover_q2_r2 cover_q2_r4
 RING_TASKS = $(RING_PDR_TASKS) $(RING_BMC_TASKS) $(RING_COVER_TASKS)
-RING_TASK_RUNS = $(addprefix formal-ring-,$(RING_TASKS) quick_q2_r2)
+RING_TASK_RUNS = $(addprefix formal-ring-,$(RING_TASKS) quick_q2_r2 quick_q2_r2_reset1)
 RING_TASK_TIMEOUT = 3600
 
 # Simulation builds: name, then active queues, lg ring size and lg completion ring size
@@ -40,7 +40,7 @@ TEST_TARGETS += ring-sva formal-ring-quick
 formal-ring: $(addprefix formal-ring-,$(RING_TASKS))
 	@echo "formal-ring: all $(words $(RING_TASKS)) tasks passed"
 
-formal-ring-quick: formal-ring-quick_q2_r2
+formal-ring-quick: formal-ring-quick_q2_r2 formal-ring-quick_q2_r2_reset1
 
 # Each task must end in PASS; a failed, unknown or timed-out task fails its target
 $(RING_TASK_RUNS): formal-ring-%: $(RING_SBY) $(RING_HARNESS) $(RING_CSR_RTL)

@@ -2,9 +2,12 @@
 #
 # pdr_* tasks prove one property each without a bound. bmc_* tasks check every
 # property to the stated depth, cover_* tasks show that the scenarios are reached
-# within it, and quick_q2_r2 is the short run that make test includes.
+# within it (cover_q2_r4 only that a job is dispatched beside a record, which needs a
+# completion ring of four slots), and quick_q2_r2 and quick_q2_r2_reset1 (reset held for
+# one cycle only) are the short runs that make test includes.
 [tasks]
 pdr_q2_r2_record_order q2 r2 pdr record_order
+pdr_q2_r2_record_single q2 r2 pdr record_single
 pdr_q2_r2_dispatch_entry q2 r2 pdr dispatch_entry
 pdr_q2_r2_dispatch_single q2 r2 pdr dispatch_single
 pdr_q2_r2_record_owner q2 r2 pdr record_owner
@@ -24,6 +27,7 @@ pdr_q2_r2_fetch_stable q2 r2 pdr fetch_stable
 pdr_q2_r2_job_stable q2 r2 pdr job_stable
 pdr_q2_r2_cpl_stable q2 r2 pdr cpl_stable
 pdr_q3_r2_record_order q3 r2 pdr record_order
+pdr_q3_r2_record_single q3 r2 pdr record_single
 pdr_q3_r2_dispatch_entry q3 r2 pdr dispatch_entry
 pdr_q3_r2_dispatch_single q3 r2 pdr dispatch_single
 pdr_q3_r2_record_owner q3 r2 pdr record_owner
@@ -43,6 +47,7 @@ pdr_q3_r2_fetch_stable q3 r2 pdr fetch_stable
 pdr_q3_r2_job_stable q3 r2 pdr job_stable
 pdr_q3_r2_cpl_stable q3 r2 pdr cpl_stable
 pdr_q2_r4_record_order q2 r4 pdr record_order
+pdr_q2_r4_record_single q2 r4 pdr record_single
 pdr_q2_r4_dispatch_entry q2 r4 pdr dispatch_entry
 pdr_q2_r4_dispatch_single q2 r4 pdr dispatch_single
 pdr_q2_r4_record_owner q2 r4 pdr record_owner
@@ -65,7 +70,9 @@ bmc_q2_r2 q2 r2 bmc
 bmc_q3_r2 q3 r2 bmc
 bmc_q2_r4 q2 r4 bmc
 cover_q2_r2 q2 r2 cover
+cover_q2_r4 q2 r4 cover ovl
 quick_q2_r2 q2 r2 bmc
+quick_q2_r2_reset1 q2 r2 bmc reset1
 
 [options]
 pdr: mode prove
@@ -77,7 +84,9 @@ bmc_q2_r2: depth 32
 bmc_q3_r2: depth 32
 bmc_q2_r4: depth 40
 cover_q2_r2: depth 46
+cover_q2_r4: depth 36
 quick_q2_r2: depth 20
+quick_q2_r2_reset1: depth 22
 
 [engines]
 pdr: abc pdr
@@ -90,10 +99,13 @@ read_slang -DFORMAL -DSYNTHESIS rtl/pkg/ev_pkg.sv -f rtl/csr/ev_csr.f \
   dv/formal/ring/ev_ring_harness.sv --top ev_ring_harness \
 q2: -G NumActive=2 \
 q3: -G NumActive=3 \
+reset1: -G ResetCycles=1 \
 r2: -G LgRing=1 -G LgCq=1
 r4: -G LgRing=2 -G LgCq=2
 prep -top ev_ring_harness
+ovl: chformal -cover -remove t:$check c:*cover_overlap %d
 record_order: chformal -assert -remove t:$check c:record_order %d
+record_single: chformal -assert -remove t:$check c:record_single %d
 dispatch_entry: chformal -assert -remove t:$check c:dispatch_entry %d
 dispatch_single: chformal -assert -remove t:$check c:dispatch_single %d
 record_owner: chformal -assert -remove t:$check c:record_owner %d

@@ -23,6 +23,7 @@ module tb_ev_ring
   logic    rerun_after_abort;
   logic    ring_wrap;
   logic    cq_full;
+  logic    overlap;
 
   ev_ring_harness #(
       .NumActive(NumActive),
@@ -39,7 +40,8 @@ module tb_ev_ring
       .ack_o               (ack),
       .rerun_after_abort_o (rerun_after_abort),
       .ring_wrap_o         (ring_wrap),
-      .cq_full_o           (cq_full)
+      .cq_full_o           (cq_full),
+      .overlap_o           (overlap)
   );
 
   initial begin
@@ -97,6 +99,7 @@ module tb_ev_ring
   int unsigned reruns;
   int unsigned wraps;
   int unsigned full_cycles;
+  int unsigned overlaps;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -108,6 +111,7 @@ module tb_ev_ring
       reruns += 32'(rerun_after_abort);
       wraps += 32'(ring_wrap);
       full_cycles += 32'(cq_full);
+      overlaps += 32'(overlap);
     end
   end
 
@@ -123,9 +127,10 @@ module tb_ev_ring
     rst_n <= 1'b1;
     for (cycles = 0; cycles < total; cycles++) begin
       @(posedge clk);
+      // Resets alternate between two cycles and the shortest reset of one cycle
       if (cycles % reset_every == reset_every - 1) begin
         rst_n <= 1'b0;
-        repeat (2) @(posedge clk);
+        repeat (1 + (cycles / reset_every) % 2) @(posedge clk);
         rst_n <= 1'b1;
       end
     end
@@ -134,8 +139,11 @@ module tb_ev_ring
              total, dispatches, records, aborted_records, fetch_error_records);
     $display("ring-sva: %0d abort acks, %0d reruns after abort, %0d ring wraps, %0d full cycles",
              acks, reruns, wraps, full_cycles);
+    $display("ring-sva: %0d jobs dispatched beside a record being written", overlaps);
+    // A completion ring of two slots holds one record, so no job can run beside it
     if (records < total / 100 || aborted_records == 0 || fetch_error_records == 0 ||
-        acks == 0 || reruns == 0 || wraps == 0 || full_cycles == 0) begin
+        acks == 0 || reruns == 0 || wraps == 0 || full_cycles == 0 ||
+        (LgCq > 1 && overlaps == 0)) begin
       $error("FAIL ring-sva: a scenario was not reached");
     end else begin
       $display("PASS ring-sva q%0d r%0d c%0d", NumActive, 1 << LgRing, 1 << LgCq);

@@ -103,7 +103,11 @@ class ev_csr_scoreboard;
   int unsigned queue_lg[ev_pkg::NumQueues];
   int unsigned fetch_errors_seen[ev_pkg::NumQueues];
   bit record_outstanding = 0;
+  bit record_halts = 0;
+  bit end_halts = 0;
   bit job_outstanding = 0;
+  int unsigned jobs_ended = 0;
+  int unsigned overlaps = 0;
   longint unsigned cq_base = 0;
   int unsigned cq_lg = 1;
   int unsigned cq_prod = 0;
@@ -118,10 +122,13 @@ class ev_csr_scoreboard;
   // Jobs cut off by a reset never get a record
   function void reset_state();
     record_outstanding = 0;
+    record_halts = 0;
+    end_halts = 0;
     job_outstanding = 0;
     cq_prod = 0;
     cq_phase = 1;
     jobs_matched = jobs.size();
+    jobs_ended = jobs.size();
   endfunction
 
   function void set_cq(longint unsigned base, int unsigned lg);
@@ -155,23 +162,32 @@ class ev_csr_scoreboard;
                        "fetch q%0d slot %0d outside the ring", req.queue, req.ring_index));
   endfunction
 
+  // A job may run beside the previous job's record, but never beside a record that
+  // halts a queue or the engine, and never beside a second job
   function void on_job(ev_csr_job_event event_item);
     if (job_outstanding) ev_tb_log::error("sb", "job offered while another runs");
-    if (record_outstanding) ev_tb_log::error("sb", "job offered while a record is outstanding");
+    if (record_halts || end_halts)
+      ev_tb_log::error("sb", "job offered beside a record that halts the queue or the engine");
+    if (record_outstanding || jobs_ended > jobs_matched) overlaps++;
     job_outstanding = 1;
     jobs.push_back(event_item);
+    if (jobs.size() - jobs_matched > 2)
+      ev_tb_log::error("sb", "job offered while two earlier jobs wait for their records");
   endfunction
 
   function void on_job_end(ev_csr_job_event event_item);
     job_outstanding = 0;
+    jobs_ended++;
+    if (event_item.result.status_write_error) end_halts = 1;
   endfunction
 
   function void on_record_request(ev_csr_cpl_event event_item);
     longint unsigned expected_addr;
     ev_pkg::cpl_t record = event_item.req.record;
     if (record_outstanding) ev_tb_log::error("sb", "second record before the first response");
-    if (job_outstanding) ev_tb_log::error("sb", "record while a job runs");
     record_outstanding = 1;
+    record_halts = (record.status == ev_pkg::CplFetchError) || end_halts;
+    end_halts = 0;
     expected_addr = cq_base + 16 * longint'(cq_prod);
     if (event_item.req.addr != expected_addr)
       ev_tb_log::error("sb", $sformatf(
@@ -188,8 +204,8 @@ class ev_csr_scoreboard;
         ev_tb_log::error("sb", $sformatf("fetch-error record fields %p", record));
     end else begin
       ev_csr_job_event job_event;
-      if (jobs_matched >= jobs.size()) begin
-        ev_tb_log::error("sb", $sformatf("record with no job: %p", record));
+      if (jobs_matched >= jobs_ended) begin
+        ev_tb_log::error("sb", $sformatf("record with no ended job: %p", record));
         return;
       end
       job_event = jobs[jobs_matched];
@@ -217,6 +233,7 @@ class ev_csr_scoreboard;
 
   function void on_record_response(ev_csr_cpl_event event_item);
     record_outstanding = 0;
+    record_halts = 0;
     if (!event_item.error) begin
       cq_prod++;
       if (cq_prod == (1 << cq_lg)) begin

@@ -252,6 +252,35 @@ class ev_csr_tests;
     if (sb.records.size() != 10) ev_tb_log::error("cq_full", "records missing");
   endtask
 
+  // The next job runs beside the previous record, but only with a second free slot
+  task automatic test_overlap();
+    bit [31:0] value;
+    sw.setup_cq(64'h0000_0001_0000_0000, 2);
+    sw.setup_queue(0, 64'h0000_0002_0000_0000, 4, 0);
+    knobs.cpl_latency_min = 200;
+    knobs.cpl_latency_max = 200;
+    knobs.cpl_ready_pct   = 100;
+    knobs.job_length_min  = 10;
+    knobs.job_length_max  = 20;
+    sw.global_enable(1);
+    sw.submit(0, 8);
+    host.wait_cycles(3000);
+    if (sb.overlaps == 0) ev_tb_log::error("overlap", "no job ran beside a record");
+    if (sb.jobs.size() != 3 || sb.records.size() != 3)
+      ev_tb_log::error(
+          "overlap", $sformatf(
+          "%0d jobs and %0d records with a 4-slot ring", sb.jobs.size(), sb.records.size()));
+    host.read_ok(RegCqProd, value);
+    if (value != (32'h1_0000 | 3)) ev_tb_log::error("overlap", $sformatf("CQ_PROD 0x%0h", value));
+    sw.drain();
+    if (sb.records.size() != 8) ev_tb_log::error("overlap", "records missing");
+    knobs.cpl_latency_min = 1;
+    knobs.cpl_latency_max = 16;
+    knobs.cpl_ready_pct   = 70;
+    knobs.job_length_min  = 4;
+    knobs.job_length_max  = 60;
+  endtask
+
   // Weighted round-robin with every candidate refilled before each decision
 
   task automatic test_wrr();
@@ -479,14 +508,24 @@ class ev_csr_tests;
     host.write_ok(ev_csr_sw::qreg(1, QRegIrqEnable), 1 << IrqGlobalErrorBit);
     sw.global_enable(1);
 
-    // record write error: CQ_PROD stays, halt with cause 2
+    // record write error: CQ_PROD stays, halt with cause 2. The record answers late and
+    // jobs are short, so the next job runs beside it, ends, and writes its record into
+    // the slot that the failed record left free.
     sw.submit(0, 2);
     sw.drain();
+    knobs.cpl_latency_min = 300;
+    knobs.cpl_latency_max = 300;
+    knobs.job_length_min = 10;
+    knobs.job_length_max = 20;
     wdma.fail_next = 1;
     sw.submit(0, 3, 0);
     sw.expected[0].pop_front();  // its record is lost
     sw.ring_doorbell(0);
     `EV_POLL(vif.irq[1])
+    knobs.cpl_latency_min = 1;
+    knobs.cpl_latency_max = 16;
+    knobs.job_length_min  = 4;
+    knobs.job_length_max  = 60;
     host.read_ok(RegStatus, value);
     if (!value[StatusHaltedBit]) ev_tb_log::error("write_errors", "no global halt");
     host.read_ok(RegError, value);
@@ -494,10 +533,14 @@ class ev_csr_tests;
         value[ErrorQueueShift+:ErrorQueueWidth] != 0 ||
         value[ErrorRingIndexShift+:ErrorRingIndexWidth] != 2)
       ev_tb_log::error("write_errors", $sformatf("ERROR 0x%0h after a record write error", value));
-    host.read_ok(RegCqProd, value);
-    if (value[15:0] != 2) ev_tb_log::error("write_errors", "CQ_PROD moved on a failed record");
     host.wait_cycles(500);
-    if (sb.jobs.size() != 3) ev_tb_log::error("write_errors", "dispatch during a global halt");
+    if (sb.jobs.size() != 4)
+      ev_tb_log::error("write_errors", "no job ran beside the failed record");
+    if (sb.jobs.size() > 4) ev_tb_log::error("write_errors", "dispatch during a global halt");
+    host.read_ok(RegCqProd, value);
+    if (value[15:0] != 3) ev_tb_log::error("write_errors", "CQ_PROD after a failed record");
+    if (sb.records.size() != 4 || sb.records[3].req.addr != sb.records[2].req.addr)
+      ev_tb_log::error("write_errors", "record after a failed one not in the freed slot");
     host.write_ok(RegStatus, 1 << StatusHaltedBit);
     expect_read(RegError, 0, "ERROR cleared with HALTED");
     host.wait_cycles(3);
@@ -544,7 +587,8 @@ class ev_csr_tests;
     expect_read(ev_csr_sw::qreg(0, QRegPending), 2, "Q_PENDING");
     sw.submit(0, 1);
     sw.drain();
-    host.wait_cycles(4);
+    // The record is in memory before its write response, which is what counts it
+    host.wait_cycles(knobs.cpl_latency_max + 4);
     if (!vif.irq[0]) ev_tb_log::error("coal", "not raised at the count");
     expect_read(ev_csr_sw::qreg(0, QRegPending), 0, "Q_PENDING after raise");
     host.write_ok(ev_csr_sw::qreg(0, QRegIrqStatus), 1 << IrqCompletionBit);
@@ -790,6 +834,7 @@ class ev_csr_tests;
       "write_errors": test_write_errors();
       "coalescing": test_coalescing();
       "hold": test_hold();
+      "overlap": test_overlap();
       "reset": test_reset();
       "random": test_random();
       default: ev_tb_log::error("tb", $sformatf("unknown test %s", name));

@@ -117,6 +117,8 @@ class ev_rdma_env;
   string name = "rdma";
 
   ev_rdma_load pending[$];
+  bit [MaxRows-1:0] located;
+  int unsigned marks_checked;
   int unsigned loads_done;
   int unsigned loads_checked;
   int unsigned desc_checked;
@@ -148,6 +150,8 @@ class ev_rdma_env;
     vif.load = '0;
     vif.ptr_req_valid = 0;
     vif.ptr_req = '0;
+    vif.mark_valid = 0;
+    vif.mark_row = '0;
     vif.spad_wr_ready = 0;
   endfunction
 
@@ -207,6 +211,7 @@ class ev_rdma_env;
 
   task start_job(ev_dma_job value);
     job = value;
+    located = '0;
     spad.stop_armed = 0;
     drive_edge();
     vif.job_ctx   = value.ctx();
@@ -389,25 +394,46 @@ class ev_rdma_env;
     end
   endfunction
 
+  // Bad set: every entry marked erased in the list or by a located row
   function void check_pointers();
-    bit [MaxRows-1:0] erased_rows = '0;
-    int unsigned erased_count = 0;
+    bit [MaxRows-1:0] bad_rows = '0;
+    int unsigned bad_count = 0;
     foreach (job.entries[index]) begin
       if (job.erased(index)) begin
-        erased_rows[job.position_of(index)] = 1'b1;
-        erased_count++;
+        bad_rows[job.position_of(index)] = 1'b1;
+        bad_count++;
       end
     end
-    if (vif.erased_rows != erased_rows || vif.erased_count != erased_count) begin
+    if (vif.bad_rows != bad_rows || vif.bad_count != bad_count || vif.located_rows != located) begin
       ev_tb_log::error(name, $sformatf(
-                       "erased rows %0h count %0d, expected %0h count %0d",
-                       vif.erased_rows,
-                       vif.erased_count,
-                       erased_rows,
-                       erased_count
+                       "bad rows %0h count %0d located %0h, expected %0h count %0d located %0h",
+                       vif.bad_rows,
+                       vif.bad_count,
+                       vif.located_rows,
+                       bad_rows,
+                       bad_count,
+                       located
                        ));
     end
   endfunction
+
+  // A located row: the table entry gets its erased bit, the row joins the bad set
+  task send_mark(int unsigned position);
+    drive_edge();
+    vif.mark_valid = 1;
+    vif.mark_row   = row_t'(position);
+    forever begin
+      #(SampleDelay - DriveDelay);
+      if (vif.mark_ready) break;
+      drive_edge();
+    end
+    if (!job.erased(job.list_index(position))) located[position] = 1'b1;
+    job.entries[job.list_index(position)][0] = 1'b1;
+    marks_checked++;
+    drive_edge();
+    vif.mark_valid = 0;
+    vif.mark_row   = '0;
+  endtask
 
   protected task monitor_done();
     forever begin

@@ -28,8 +28,12 @@ module ev_rdma_lint
     input  ev_pkg::ptr_lookup_req_t                               ptr_req_i,
     output logic                                                  ptr_rsp_valid_o,
     output ev_pkg::ptr_lookup_rsp_t                               ptr_rsp_o,
-    output logic                    [                MaxRows-1:0] erased_rows_o,
-    output logic                    [ev_pkg::ShardIndexWidth-1:0] erased_count_o,
+    input  logic                                                  mark_valid_i,
+    output logic                                                  mark_ready_o,
+    input  row_t                                                  mark_row_i,
+    output logic                    [                MaxRows-1:0] bad_rows_o,
+    output logic                    [ev_pkg::ShardIndexWidth-1:0] bad_count_o,
+    output logic                    [                MaxRows-1:0] located_rows_o,
     output logic                                                  idle_o
 );
   ev_rdma #(
@@ -64,8 +68,12 @@ module ev_rdma_lint
       .ptr_req_i        (ptr_req_i),
       .ptr_rsp_valid_o  (ptr_rsp_valid_o),
       .ptr_rsp_o        (ptr_rsp_o),
-      .erased_rows_o    (erased_rows_o),
-      .erased_count_o   (erased_count_o),
+      .mark_valid_i     (mark_valid_i),
+      .mark_ready_o     (mark_ready_o),
+      .mark_row_i       (mark_row_i),
+      .bad_rows_o       (bad_rows_o),
+      .bad_count_o      (bad_count_o),
+      .located_rows_o   (located_rows_o),
       .idle_o           (idle_o)
   );
 endmodule

@@ -419,6 +419,73 @@ class ev_rdma_tests;
     env.wait_idle();
   endtask
 
+  // Loads of the decode flow with erased and located rows: N rows with skip_bad and
+  // zero-filled padding, the old data of one shard, and the DELTA new data
+  task test_decode();
+    for (int unsigned round = 0; round < 4; round++) begin
+      int unsigned lg_n = $urandom_range(Cfg.lg_n_max, 3);
+      int unsigned big_n = 1 << lg_n;
+      int unsigned n = $urandom_range(big_n, big_n / 2 + 1);
+      int unsigned lg_t = $urandom_range(lg_n - 2, 1);
+      int unsigned lg_cols = max_lg_cols(big_n) > 8 ? 8 : max_lg_cols(big_n);
+      int unsigned width = 1 << lg_cols;
+      int unsigned shard_bytes = 2 * $urandom_range(3 * width, width / 2);
+      int unsigned marks = 0;
+      int unsigned delta_position;
+      ev_dma_job   job;
+      load_cmd_t   cmd;
+      if ((2 << lg_t) > n) lg_t = lg_t - 1;
+      job = env.make_job(n, lg_t, shard_bytes, round % 2 == 0, 10, 5);
+      env.mem.set_backpressure(round % 2 == 0 ? 70 : 100);
+      env.spad.ready_percent = round % 2 == 0 ? 60 : 100;
+      env.start_job(job);
+      if (env.vif.bad_rows != '0 || env.vif.bad_count != 0 || env.vif.located_rows != '0) begin
+        ev_tb_log::error(name, "bad set not cleared at job start");
+      end
+      load_pointers();
+
+      // Located rows while a plain load runs, one of them already erased
+      fork
+        env.send_load(env.rows_cmd(1, lg_cols, 0, big_n, 0, 0, width, 0, 0, next_tag()));
+        begin
+          for (int unsigned position = 0; position < n && marks < 4; position++) begin
+            if ($urandom_range(3, 0) == 0) continue;
+            if (job.erased(job.list_index(position)) && marks != 0) continue;
+            env.send_mark(position);
+            marks++;
+          end
+        end
+      join
+      env.wait_loads();
+      env.wait_cycles(4);
+      env.check_pointers();
+
+      // Every lookup now sees the located rows as erased
+      env.lookup_enable = 1;
+      env.wait_cycles(400);
+      env.lookup_enable = 0;
+      env.wait_cycles(4);
+
+      // N rows of every chunk, rows in B kept, padding rows zero-filled
+      env.send_load(env.rows_cmd(0, lg_cols, 0, big_n, 0, 0, width, 1, 1, next_tag()));
+      env.wait_loads();
+      if (width < shard_bytes / SymBytes) begin
+        env.send_load(env.rows_cmd(1, lg_cols, 0, big_n, 0, width, width, 1, 0, next_tag()));
+        env.wait_loads();
+      end
+
+      // DELTA: the old data of shard j as one row, then the new data
+      delta_position = job.t + job.delta_index;
+      env.send_load(env.rows_cmd(0, lg_cols, delta_position, 1, 0, 0, width, 0, 0, next_tag()));
+      cmd = env.rows_cmd(0, lg_cols, 0, 1, 1, 0, width, 0, 0, next_tag());
+      cmd.kind = ev_pkg::LoadDelta;
+      env.send_load(cmd);
+      env.wait_loads();
+      env.wait_idle();
+    end
+    if (env.marks_checked == 0) ev_tb_log::error(name, "no located row was marked");
+  endtask
+
   task run(string test_name);
     case (test_name)
       "aligned": test_aligned();
@@ -430,6 +497,7 @@ class ev_rdma_tests;
       "stop": test_stop();
       "reset": test_reset();
       "rate": test_rate();
+      "decode": test_decode();
       default: ev_tb_log::error(name, $sformatf("unknown test %s", test_name));
     endcase
   endtask

@@ -33,7 +33,12 @@ interface ev_rdma_unit_if (
   logic ptr_rsp_valid;
   ev_pkg::ptr_lookup_rsp_t ptr_rsp;
 
-  logic [MaxRows-1:0] erased_rows;
-  logic [ev_pkg::ShardIndexWidth-1:0] erased_count;
+  logic mark_valid;
+  logic mark_ready;
+  row_t mark_row;
+
+  logic [MaxRows-1:0] bad_rows;
+  logic [ev_pkg::ShardIndexWidth-1:0] bad_count;
+  logic [MaxRows-1:0] located_rows;
   logic idle;
 endinterface

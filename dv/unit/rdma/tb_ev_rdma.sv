@@ -57,8 +57,12 @@ module tb_ev_rdma;
       .ptr_req_i        (unit_if.ptr_req),
       .ptr_rsp_valid_o  (unit_if.ptr_rsp_valid),
       .ptr_rsp_o        (unit_if.ptr_rsp),
-      .erased_rows_o    (unit_if.erased_rows),
-      .erased_count_o   (unit_if.erased_count),
+      .mark_valid_i     (unit_if.mark_valid),
+      .mark_ready_o     (unit_if.mark_ready),
+      .mark_row_i       (unit_if.mark_row),
+      .bad_rows_o       (unit_if.bad_rows),
+      .bad_count_o      (unit_if.bad_count),
+      .located_rows_o   (unit_if.located_rows),
       .idle_o           (unit_if.idle)
   );
 

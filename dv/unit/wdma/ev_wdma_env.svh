@@ -21,6 +21,8 @@ class ev_wdma_checker extends ev_mem_listener;
   longint unsigned stop_cycle;
   int unsigned bad_bytes;
   longint unsigned aw_count;
+  longint unsigned aw_beats;
+  int unsigned aw_max_len;
 
   function void expect_byte(longint unsigned addr, byte unsigned value);
     expected[addr] = value;
@@ -35,10 +37,8 @@ class ev_wdma_checker extends ev_mem_listener;
   virtual function void address_accepted(bit is_write, ev_pkg::axi_ax_t ax, longint unsigned cycle);
     if (!is_write) return;
     aw_count++;
-    if (ax.len > 1) begin
-      ev_tb_log::error(name, $sformatf(
-                       "AW addr %0h len %0d is longer than two beats", ax.addr, ax.len));
-    end
+    aw_beats += ax.len + 1;
+    if (ax.len > aw_max_len) aw_max_len = ax.len;
     if (ax.cache != 4'b0010 || ax.prot != 3'b010) begin
       ev_tb_log::error(name, $sformatf("AW cache %b prot %b", ax.cache, ax.prot));
     end
@@ -84,6 +84,7 @@ class ev_wdma_env;
   row_beat_t xform_beats[$];
   status_beat_t status_beats[$];
   protected sym_t spad_store[longint unsigned];
+  int unsigned spad_rows_read[longint unsigned];
   int unsigned beat_gap_percent = 20;
   int unsigned spad_ready_percent = 80;
   int unsigned ptr_ready_percent = 80;
@@ -268,8 +269,20 @@ class ev_wdma_env;
             beats.push_back(beat);
           end
         end
+        // Groups of XformRunBeats beats of one row stay together, in column order
         if (cmd.kind == ev_pkg::WriteRows && cmd.src == ev_pkg::WriteSrcXform) begin
-          beats.shuffle();
+          row_beat_t groups[$] [$];
+          row_beat_t group [$];
+          foreach (beats[i]) begin
+            group.push_back(beats[i]);
+            if ((i + 1) % beats_per_row == 0 || group.size() == XformRunBeats) begin
+              groups.push_back(group);
+              group.delete();
+            end
+          end
+          groups.shuffle();
+          beats.delete();
+          foreach (groups[g]) foreach (groups[g][b]) beats.push_back(groups[g][b]);
         end
       end
       default: ;
@@ -472,6 +485,7 @@ class ev_wdma_env;
         end
         responses.push_back(rsp);
         due.push_back(ctrl.cycle + 3 + $urandom_range(3, 0));
+        spad_rows_read[(longint'(req.half)<<32)|longint'(req.row)]++;
       end
     end
   endtask

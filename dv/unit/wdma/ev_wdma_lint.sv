@@ -40,7 +40,14 @@ module ev_wdma_lint
     output logic                    data_written_o,
     output logic                    idle_o
 );
+`ifdef EV_TB_XFORM_RUN_BEATS
+  localparam int unsigned XformRunBeats = `EV_TB_XFORM_RUN_BEATS;
+`else
+  localparam int unsigned XformRunBeats = 1;
+`endif
+
   ev_wdma #(
+      .XformRunBeats(XformRunBeats),
       .Cfg          (Cfg),
       .write_cmd_t  (write_cmd_t),
       .write_done_t (write_done_t),

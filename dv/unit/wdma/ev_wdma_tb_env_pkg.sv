@@ -9,6 +9,13 @@ package ev_wdma_tb_env_pkg;
   localparam realtime DriveDelay = 1ns;
   localparam realtime SampleDelay = 8ns;
 
+  // Beats of one row that the ev_xform stand-in sends back to back
+`ifdef EV_TB_XFORM_RUN_BEATS
+  localparam int unsigned XformRunBeats = `EV_TB_XFORM_RUN_BEATS;
+`else
+  localparam int unsigned XformRunBeats = 1;
+`endif
+
   `include "ev_tb_log.svh"
   `include "ev_axi_mem.svh"
   `include "ev_dma_job.svh"

@@ -113,6 +113,59 @@ class ev_wdma_tests;
           ev_pkg::WriteStatus, ev_pkg::WriteSrcXform, 0, 0, 0, job.n, 0, 0, 0, 0, next_tag()));
       env.wait_writes();
       env.wait_idle();
+      // A generated row is one burst per page
+      if (width > 2 * EvBeatSyms && env.bytes_seen.aw_max_len < 2) begin
+        ev_tb_log::error(name, $sformatf("rows of %0d columns never left as a long burst", width));
+      end
+    end
+  endtask
+
+  // Decode write-out: only_bad reads and writes exactly the rows in B, one burst each
+  task test_decode();
+    for (int unsigned round = 0; round < 4; round++) begin
+      ev_dma_job job = env.make_job(48, 3, 2 * $urandom_range(900, 40), round % 2 == 0, 20);
+      int unsigned lg_cols = random_lg_cols();
+      int unsigned width = 1 << lg_cols;
+      int unsigned beats_per_row = (width + EvBeatSyms - 1) / EvBeatSyms;
+      int unsigned bad_rows = 0;
+      bit half = round % 2;
+      env.spad_ready_percent = round % 2 == 0 ? 50 : 100;
+      env.start_job(job);
+      env.spad_rows_read.delete();
+      env.send_write(env.rows_cmd(
+                     ev_pkg::WriteRows,
+                     ev_pkg::WriteSrcSpad,
+                     half,
+                     lg_cols,
+                     0,
+                     job.n,
+                     0,
+                     0,
+                     width,
+                     1,
+                     next_tag()
+                     ));
+      env.wait_writes();
+      env.wait_idle();
+      for (int unsigned position = 0; position < job.n; position++) begin
+        longint unsigned key = (longint'(half) << 32) | longint'(position);
+        int unsigned reads = env.spad_rows_read.exists(key) ? env.spad_rows_read[key] : 0;
+        bit bad = job.erased(job.list_index(position));
+        if (bad) bad_rows++;
+        if (reads != (bad ? beats_per_row : 0)) begin
+          ev_tb_log::error(name, $sformatf(
+                           "row %0d (bad %0d) read %0d times, expected %0d",
+                           position,
+                           bad,
+                           reads,
+                           bad ? beats_per_row : 0
+                           ));
+        end
+      end
+      if (env.spad_rows_read.size() != bad_rows) begin
+        ev_tb_log::error(name, $sformatf(
+                         "%0d rows read, %0d rows in B", env.spad_rows_read.size(), bad_rows));
+      end
     end
   endtask
 
@@ -268,9 +321,15 @@ class ev_wdma_tests;
         ev_pkg::WriteRows, ev_pkg::WriteSrcXform, 0, 10, 0, job.t, 0, 0, 1024, 0, next_tag()));
     env.wait_writes();
     rate = real'(env.beats_sent - beats_before) / real'(env.ctrl.cycle - first_cycle);
-    $display("RATE parity write-out: %f row beats per cycle, peak %0d writes", rate,
-             env.mem.peak_writes);
-    if (env.mem.peak_writes != Cfg.max_writes) begin
+    $display("RATE parity write-out: %f row beats per cycle, peak %0d writes, %f beats per burst",
+             rate, env.mem.peak_writes,
+             real'(env.bytes_seen.aw_beats) / real'(env.bytes_seen.aw_count));
+    if (XformRunBeats > 1 && env.bytes_seen.aw_beats < 2 * env.bytes_seen.aw_count) begin
+      ev_tb_log::error(name, "groups of beats did not become longer bursts");
+    end
+    // Lone beats are bounded by the IDs, so every ID must be in use. Groups of beats
+    // are bounded by the one lookup per beat instead, which leaves IDs free.
+    if (XformRunBeats == 1 && env.mem.peak_writes != Cfg.max_writes) begin
       ev_tb_log::error(
           name, $sformatf(
           "peak writes in flight %0d, expected %0d", env.mem.peak_writes, Cfg.max_writes));
@@ -287,6 +346,7 @@ class ev_wdma_tests;
       "stop": test_stop();
       "reset": test_reset();
       "rate": test_rate();
+      "decode": test_decode();
       default: ev_tb_log::error(name, $sformatf("unknown test %s", test_name));
     endcase
   endtask

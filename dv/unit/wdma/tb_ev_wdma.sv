@@ -32,7 +32,8 @@ module tb_ev_wdma;
       .cpl_write_req_t (ev_pkg::cpl_write_req_t),
       .cpl_write_rsp_t (ev_pkg::cpl_write_rsp_t),
       .ptr_lookup_req_t(ev_pkg::ptr_lookup_req_t),
-      .ptr_lookup_rsp_t(ev_pkg::ptr_lookup_rsp_t)
+      .ptr_lookup_rsp_t(ev_pkg::ptr_lookup_rsp_t),
+      .XformRunBeats   (XformRunBeats)
   ) dut (
       .clk_i              (clk),
       .rst_ni             (unit_if.rst_ni),
