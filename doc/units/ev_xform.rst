@@ -38,7 +38,9 @@ reference model's ``ev_fft`` does:
      - b = b + a (no multiply)
      - ascending
    * - ``XfScale``
-     - every symbol of row r times the factor of r from the scale port
+     - every symbol of row r times the factor of r from the scale port, or with
+       ``scale_accum`` the symbol plus that factor times row 0 of the buffer
+       port at the same column
      - no layers (two lane steps, a side then b side)
 
 A pass with ``num_layers`` = 0 copies its rows. ev_seq uses it (with ``XfXor``) for
@@ -164,6 +166,14 @@ and the two outputs:
      - b
      - a
      - p
+   * - accumulate a
+     - d
+     - a + p
+     - b
+   * - accumulate b
+     - d
+     - a
+     - b + p
 
 Precomputing a + b in stage one leaves one multiply and one XOR in stage two, the
 amount a 360 MHz stage on ASAP7 can take. The operand and factor registers load
@@ -176,7 +186,10 @@ stage-two registers of the previous step, regrouped from one pairing bit to the
 next (for a forward three-layer pass the pairing bits are 2, 1, 0, for an inverse
 one 0, 1, 2). After the last step the result is put back in slot order. A scale pass
 uses two steps on pairing bit 0, the first scaling the a side and the second the b
-side, with the eight factors of the access's rows.
+side, with the eight factors of the access's rows. An accumulating scale step takes
+its operand from a third lane input d, the added row, which comes straight from the
+buffer-port read data in the first step and from the phase's accumulate hold in the
+second.
 
 Factors
 -------
@@ -221,14 +234,19 @@ and a write in one cycle:
      - LANES per 2 cycles (the port is the limit)
 
 A group's timing is fixed by its start cycle g (the cycle its context leaves the
-address generator), the read latency R = ``SpadReadLatency`` and the twiddle latency
-Tw = ``TwidLatency`` (and Ts = ``ScaleLatency``). The read leaves at g + a, where
-a = max(1, Tw + 2 - R, Ts + 2 - R), so the factors arrive one cycle before the data. The read data arrives at g + a + R and the
-first step issues in that cycle. Step t issues at g + a + R + 2t, and the result of
-the last of the n steps (n = 0 for a copy) is captured in the phase's result
-register at the end of cycle g + a + R + 2n. The write leaves at g + a + D, with D the
-smallest value of at least R + 2n + 2 for which D mod F = 2. With R = 3 and Tw = 2
-(the values of ev_spad and ev_twid) this gives a = 1 and:
+address generator), the read latency R and the twiddle latency Tw = ``TwidLatency``
+(and Ts = ``ScaleLatency``). The two array ports can have different latencies, R_s =
+``SpadReadLatency`` for the scratchpad and R_b = ``BufReadLatency`` for the buffer
+port, and R is the larger of the two. The group's read age is a = max(1, Tw + 2 - R,
+Ts + 2 - R), so the factors arrive one cycle before the data. A port with latency
+R_p reads at g + a + (R - R_p), so the data of either port arrives at g + a + R and
+the first step issues in that cycle. Step t issues at g + a + R + 2t, and the result
+of the last of the n steps (n = 0 for a copy) is captured in the phase's result
+register at the end of cycle g + a + R + 2n. A write to a port leaves at
+g + a + (R - R_p) + D_p, with D_p the smallest value of at least R_p + 2n + 2 for
+which D_p mod F = 2, so each port sees its writes two frame cycles after its own
+reads. With R_s = R_b = 3 and Tw = 2 (the values of ev_spad and ev_twid) this gives
+a = 1 and:
 
 .. list-table::
    :header-rows: 1
@@ -259,9 +277,16 @@ copy, so a three-layer group takes 15 cycles from address to write. At most one 
 issues a step in any cycle, because two groups that start in one frame issue one
 cycle apart and groups of different frames are F cycles apart.
 
+When ev_fix sits on the scratchpad path, ev_top builds ev_xform with R_s = 6 and a
+scratchpad write latency of 4, and the buffer port keeps 3 and 1. Then R = 6, the
+buffer port reads three cycles after the group's read age, and a three-layer group
+still writes the scratchpad 15 cycles after its address but the buffer port 18 cycles
+after it. The frames and the butterfly rate stay the same, and every pass takes about
+six cycles longer to drain and settle.
+
 For ``XfDstPbufAccum`` the parity buffer is read at the group's addresses x frames
-after its scratchpad read, in the same frame cycles as the scratchpad reads, with
-x = floor((D - 2 - R) / F) (1 for three or two layers at R = 3, 0 for a copy), and
+after the buffer port's read age, in the frame cycles of its reads, with
+x = floor((D_b - 2 - R_b) / F) (1 for three or two layers at R_b = 3, 0 for a copy), and
 the data waits in the phase's accumulate register for the write. So the parity
 buffer sees two reads and two writes per frame in separate cycles. A source in the
 parity buffer cannot be combined with accumulation, because that would need four
@@ -295,6 +320,14 @@ high. Write-out passes with other shapes fill a block in fewer cycles and can ru
 slower, which the write-out does not notice because ev_wdma takes far less than a
 beat per cycle.
 
+Because a block holds one window of columns, the beats of one row arrive one window
+at a time, interleaved with the other rows of the block. ev_wdma therefore writes
+one burst of one beat per row and block (two beats for the wider window of the
+multi-block shapes at 32 lanes). Longer bursts would need a deeper block buffer that
+collects several windows of the same row set. No buffer can lengthen them for the
+tile of N = 4,096 rows at m = 16, which is 32 columns wide, because each of its rows
+is a single beat.
+
 Masking and scaling
 -------------------
 
@@ -314,17 +347,34 @@ level. The testbench drives it. A scale pass uses the access shape of its
 ``num_layers`` and ``first_layer``, and three layers at 0 is the natural choice when
 ``lg_size`` >= 3.
 
+DELTA uses an accumulating scale pass (``scale_accum``). Each symbol x at (row,
+column) becomes x + factor(row) d(column), where d is row 0 of the buffer port (the
+store that ``buffer`` selects, ev_seq's parity buffer for DELTA, which holds new - old
+there). The factors come from the scale port as above (g_j from ev_loc). The source
+must be the scratchpad and the destination the scratchpad or the write stream, so the
+buffer port carries only the reads of d. For each group, d is read at the buffer
+port's read age as one access of row 0 over the aligned window of eight column blocks
+that holds the group's blocks, one block per slot. That access touches every bank
+once whatever the shape, because row 0 has fold3 = 0 and the slots cover eight
+consecutive blocks. Slot q of the group then takes its d from window slot (block of
+q) mod 8, a select registered with the read mask, and the phase's accumulate hold
+keeps the selected row for the second lane step. The pass has the scale pass's frame
+and rate. For example, at 16 lanes a three-layer accumulating pass over rows 0 to 7
+reads d at columns 0 to 31 of row 0 for the group of columns 8 to 11 and gives all
+eight slots window block 2.
+
 Pass completion
 ---------------
 
 ``pass_ready_o`` is high only when ev_xform is idle. A pass takes one cycle to be
 registered and one for setup, and then its groups start. After the last group,
 ev_xform waits until every write has left (and, for a write-stream pass, every beat
-has been accepted), then ``SpadWriteLatency`` more cycles, and then pulses
-``pass_done_valid_o`` for one cycle. A write presented to ev_spad or the parity
-buffer in cycle t is seen by any read presented in cycle t + ``SpadWriteLatency``
-(1) or later, so whatever ev_seq issues after ``pass_done_valid_o`` sees the whole
-pass. Passes never overlap, which costs about 20 cycles per pass, a fraction of a
+has been accepted), then the larger of ``SpadWriteLatency`` and ``BufWriteLatency``
+more cycles, and then pulses ``pass_done_valid_o`` for one cycle. A write presented
+to a port in cycle t is seen by any read presented to the memory behind it in cycle
+t + its write latency or later (1 for ev_spad and the parity buffer, 4 through
+ev_fix), so whatever ev_seq issues after ``pass_done_valid_o`` sees the whole pass.
+Passes never overlap, which costs about 20 cycles per pass, a fraction of a
 percent of a pass over a tile. ``busy_o`` is high from the accepted pass to its
 ``pass_done_valid_o``.
 
@@ -348,9 +398,13 @@ Storage
    * - factor hold, two phases
      - 2 x 8 x m
      - 256
-   * - result and accumulate hold, two phases each
+   * - result and accumulate hold, two phases each (the accumulate hold also
+       keeps d of an accumulating scale pass)
      - 4 x 2 x LANES x m
      - 2,048
+   * - d window select
+     - 8 x 3
+     - 24
    * - group context pipeline
      - a + D stages (three layers) of a group's row, block and place in its
        block
@@ -362,8 +416,14 @@ Storage
      - 2 or 3 x 8 x 512
      - 8,192
 
-The block buffers are 4,096 bits each and stay in flops, below the size at which
-a RAM must be a macro. In all, the default build has about 14,500 flops.
+The block buffers are 4,096 bits each (8,192 or 12,288 bits in all) and stay in
+flops. Each buffer is at the size limit for flops, and the access pattern does not
+suit a one-port RAM. An access scatters chunks of LANES/4 symbols into up to eight
+lines in one cycle while a whole 512-bit line is read out in another, and the RAM
+macros have no write mask. A RAM version would need one RAM per line and chunk
+(64 RAMs of two or three words in the default build), each tiled onto its own
+macro, which costs far more area than the flops. In all, the default build has
+about 14,500 flops.
 
 Structure
 ---------
@@ -409,10 +469,18 @@ Parameters
      - Build configuration (m, LANES, lg_n_max, sizes).
    * - ``SpadReadLatency``
      - 3
-     - Cycles from an array read to its data, for both array ports.
+     - Cycles from a scratchpad read to its data (6 with ev_fix on the path).
    * - ``SpadWriteLatency``
      - 1
-     - Cycles from the last write to the earliest ``pass_done_valid_o``.
+     - Cycles from the last scratchpad write to the earliest
+       ``pass_done_valid_o`` (4 with ev_fix on the path).
+   * - ``BufReadLatency``
+     - 3
+     - Cycles from a buffer-port read to its data.
+   * - ``BufWriteLatency``
+     - 1
+     - Cycles from the last buffer-port write to the earliest
+       ``pass_done_valid_o``.
    * - ``TwidLatency``
      - 2
      - Cycles from a twiddle request to its factors.
@@ -451,7 +519,8 @@ Ports
      - Scratchpad read data, ``SpadReadLatency`` cycles after the read.
    * - ``pbuf_req_valid_o``, ``pbuf_req_o``, ``pbuf_rsp_i``
      - out, out, in
-     - Parity-buffer array access, same protocol (``half`` is 0).
+     - Buffer-port access (the store named by ``buffer``), same protocol
+       (``half`` is 0), data ``BufReadLatency`` cycles after the read.
    * - ``twid_req_valid_o``, ``twid_req_o``
      - out
      - Twiddle request to ev_twid (``twid_req_t``).
@@ -491,8 +560,10 @@ Every module ends with its concurrent assertions, checked in simulation with
        ``beta`` with bits ``lg_size`` - 1 to 0 clear, the layers inside
        ``lg_size``, ``col_count`` from 1 to 2^``lg_cols``, 2^``lg_cols`` >= 2 x
        LANES, no accumulation from a parity-buffer source, a masked pass with its
-       row bits below 3, a one-layer write-out at first layer 0. No read and write
-       of one port in one cycle, at most one parity-buffer access per cycle, every
+       row bits below 3, a one-layer write-out at first layer 0, ``scale_accum``
+       only in a scale pass from the scratchpad to the scratchpad or the write
+       stream. No read and write of one port in one cycle, at most one
+       buffer-port access per cycle, every
        scratchpad access in the pass's half, no lane step on unknown data.
    * - ``ev_xform_ctrl``
      - The pass input holds valid and payload until ready. Groups start only in
@@ -517,7 +588,11 @@ Verification
 
 The testbench in ``dv/unit/xform`` connects ev_xform to the design's own
 ``ev_bank_array`` (one per scratchpad half and one for the parity buffer) and
-``ev_twid``, and to a beat sink with random backpressure. Behavioural models of the
+``ev_twid``, and to a beat sink with random backpressure. In the configurations with
+a fix latency, the scratchpad requests go through ev_fix in ``FixForney`` mode with
+every row in B, whose Forney factors the testbench serves as 1 exactly two cycles
+after each request and as random data in every other cycle, so that the scratchpad
+port has latencies 6 and 4 and the buffer port 3 and 1. Behavioural models of the
 array ports and of ev_twid run beside them. The array model stores symbols per bank
 through ``ev_pkg::bank_of`` and ``ev_pkg::bank_word_of``, checks every access for bank
 conflicts, tile bounds and the pass's half, and its read data and the twiddle model's
@@ -532,7 +607,9 @@ for l = 1, inverse passes bottom-up and forward passes top-down). Expected value
 come from the reference model's layer functions (``ev_fft::fft_layer`` and
 ``ifft_layer``) applied to every column that a pass touches, and the whole
 transform is also compared with the model's ``fft`` and ``ifft`` on the columns below
-``col_count``. After every job the whole of both halves and the parity buffer must
+``col_count``. An accumulating scale adds the model's product of the row factor and
+the parity buffer's row 0 at that column. After every job the whole of both halves
+and the parity buffer must
 match the expected image, so a write to a wrong place is caught too.
 
 .. list-table::
@@ -552,9 +629,14 @@ match the expected image, so a write to a wrong place is caught too.
      - XOR transforms, inverses from the parity buffer to the scratchpad, scale
        and copy passes on every legal shape and destination, one-layer passes
        above layer 0.
+   * - ``accum``
+     - Accumulating scale passes on every shape a scale pass can take for
+       2^``lg_size`` from 1 to 2,048 (up to 2^lg_n_max), in place and to the
+       write stream, with and without the read mask, under backpressure.
    * - ``random``
      - 40 jobs with random mode, size, source, destination, mask, coset offset,
-       tile width, column count, pass gaps and beat backpressure.
+       tile width, column count, accumulating scale, pass gaps and beat
+       backpressure.
    * - ``reset``
      - Reset in mid-pass (in place and write-out), idle outputs during reset, and
        a new pass presented in the cycle the reset ends.
@@ -563,50 +645,71 @@ match the expected image, so a write to a wrong place is caught too.
        and two-layer passes and LANES/2 for one-layer passes.
 
 Every configuration runs every test (``make test-xform-<config>``). ``make test``
-runs the default build (m = 16, 16 lanes, about 70 s, mostly compilation), and
-``make sweep-xform`` runs m = 16 and m = 8 at 4, 8, 16 and 32 lanes and three
+runs the default build (m = 16, 16 lanes) with and without ev_fix on the path, and
+``make sweep-xform`` runs m = 16 and m = 8 at 4, 8, 16 and 32 lanes, three
 configurations with other read, twiddle and scale latencies (5, 4, 3 and 1, 1, 1
-and 2, 4, 1), eleven in all.
+and 2, 4, 1), and seven with ev_fix on the path (m = 16 at 4, 8, 16 and 32 lanes,
+m = 8 at 4 and 32 lanes, and 8 lanes with latencies 1, 1, 1), eighteen in all.
 
 Measured results
 ----------------
 
 Butterflies per cycle in the default build, in steady state (over the span of the reads)
-and including setup and drain, on passes over a whole scratchpad half:
+and including setup and drain, on passes over a whole scratchpad half, measured by
+``make test-xform-m16_l16`` and, with ev_fix on the scratchpad path, by
+``make test-xform-m16_l16_fix``:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 32 14 14 14 14 12
 
    * - Pass
      - Steady
      - Whole pass
+     - Steady, ev_fix
+     - Whole pass, ev_fix
      - Expected
    * - three layers, in place
      - 16.00
      - 15.98
+     - 16.00
+     - 15.97
      - 16
    * - three layers, write-out
+     - 16.00
+     - 15.97
      - 16.00
      - 15.97
      - 16
    * - two layers at 0 and at 1
      - 16.00
      - 15.97
+     - 16.00
+     - 15.96
      - 16
    * - one layer
      - 8.00
      - 7.97
+     - 8.00
+     - 7.96
      - 8
    * - two layers at 0, write-out
      - 12.81
      - 12.78
+     - 10.67
+     - 10.65
      - not specified
    * - one layer, write-out
      - 5.34
      - 5.32
+     - 4.00
+     - 3.99
      - not specified
 
 In every configuration of the sweep the three-layer passes (in place and
 write-out) and the two-layer passes reach LANES butterflies per cycle in steady
-state, and the one-layer passes LANES/2.
+state, and the one-layer passes LANES/2. The write-out passes of the other shapes
+slow down with ev_fix on the path, because a block buffer is held three cycles
+longer per block while the number of buffers is still sized for the three-layer
+pass. They only occur for T = 2, 4 and 16, whose last forward pass is a one-layer
+or two-layer pass at 0. The copy write-out of T = 1 is not measured.

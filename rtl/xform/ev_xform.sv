@@ -3,12 +3,16 @@
 // write stream. Two groups are in flight at once (phase 0 and 1), so a step that needs the
 // previous step's result two cycles later still keeps every lane busy. The pass controller
 // times every action of a group from its age, and this module forms the requests, routes
-// symbols between steps and holds factors and results per phase.
+// symbols between steps and holds factors and results per phase. An accumulating scale pass
+// also reads row 0 of the buffer port at the group's columns and adds the scaled row to the
+// source.
 
 module ev_xform #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
     parameter int unsigned SpadReadLatency = ev_pkg::SpadReadLatency,
     parameter int unsigned SpadWriteLatency = ev_pkg::SpadWriteLatency,
+    parameter int unsigned BufReadLatency = ev_pkg::SpadReadLatency,
+    parameter int unsigned BufWriteLatency = ev_pkg::SpadWriteLatency,
     parameter int unsigned TwidLatency = ev_pkg::TwidLatency,
     parameter int unsigned ScaleLatency = ev_pkg::TwidLatency,
     parameter type arr_req_t = logic,
@@ -78,9 +82,10 @@ module ev_xform #(
   // Block buffers of the write stream: a three-layer pass must find a free buffer when it
   // starts a block, and a buffer is free again a result age, one cycle and eight beats after
   // the last access of its block started
+  localparam int ReadLatency = (SpadReadLatency > BufReadLatency) ? SpadReadLatency : BufReadLatency;
   localparam int ThreeLayerResultAge = read_age(
-      SpadReadLatency, TwidLatency, ScaleLatency
-  ) + SpadReadLatency + 2 * MaxSteps;
+      ReadLatency, TwidLatency, ScaleLatency
+  ) + ReadLatency + 2 * MaxSteps;
   localparam int ThreeLayerBlockCycles = (8 * BeatSyms / AccessSyms) * MaxSteps;
   localparam int StreamBuffers =
       1 + (ThreeLayerResultAge + 7 + ThreeLayerBlockCycles - 1) / ThreeLayerBlockCycles;
@@ -114,7 +119,8 @@ module ev_xform #(
   logic stream_idle;
   logic reserve;
 
-  logic read_tap;
+  logic spad_read_tap;
+  logic buf_read_tap;
   logic factor_tap;
   logic factor_phase;
   logic twid_tap;
@@ -122,9 +128,11 @@ module ev_xform #(
   logic mask_tap;
   // Requests use only the row offset and the column block of their group
   /* verilator lint_off UNUSEDSIGNAL */
-  group_t read_group;
+  group_t spad_read_group;
+  group_t buf_read_group;
   group_t accum_read_group;
-  group_t write_group;
+  group_t spad_write_group;
+  group_t buf_write_group;
   group_t twid_group;
   group_t scale_group;
   group_t mask_group;
@@ -137,11 +145,14 @@ module ev_xform #(
   logic accum_read_tap;
   logic accum_capture_tap;
   logic accum_phase;
-  logic write_tap;
+  logic spad_write_tap;
+  logic buf_write_tap;
 
   ev_xform_ctrl #(
       .SpadReadLatency(SpadReadLatency),
       .SpadWriteLatency(SpadWriteLatency),
+      .BufReadLatency(BufReadLatency),
+      .BufWriteLatency(BufWriteLatency),
       .TwidLatency(TwidLatency),
       .ScaleLatency(ScaleLatency),
       .pass_t(pass_t),
@@ -167,8 +178,10 @@ module ev_xform #(
       .credit_i(credit),
       .stream_idle_i(stream_idle),
       .reserve_o(reserve),
-      .read_o(read_tap),
-      .read_group_o(read_group),
+      .spad_read_o(spad_read_tap),
+      .spad_read_group_o(spad_read_group),
+      .buf_read_o(buf_read_tap),
+      .buf_read_group_o(buf_read_group),
       .twid_o(twid_tap),
       .twid_group_o(twid_group),
       .scale_o(scale_tap),
@@ -186,8 +199,10 @@ module ev_xform #(
       .accum_read_group_o(accum_read_group),
       .accum_capture_o(accum_capture_tap),
       .accum_phase_o(accum_phase),
-      .write_o(write_tap),
-      .write_group_o(write_group)
+      .spad_write_o(spad_write_tap),
+      .spad_write_group_o(spad_write_group),
+      .buf_write_o(buf_write_tap),
+      .buf_write_group_o(buf_write_group)
   );
 
   ev_xform_agen #(
@@ -264,17 +279,34 @@ module ev_xform #(
     return request;
   endfunction
 
+  // Row 0 of the buffer port over the aligned window of eight column blocks that holds every
+  // slot of the group, one block per slot, so the read touches every bank once
+  function automatic arr_req_t delta_access_of(block_t block, access_data_t data);
+    arr_req_t request;
+    request = '0;
+    request.lg_cols = pass.lg_cols;
+    request.slot_en = '1;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      request.col[slot] = ((col_t'(block) & ~col_t'(Slots - 1)) | col_t'(slot)) << ColBits;
+    end
+    request.wdata = data;
+    return request;
+  endfunction
+
   logic src_pbuf;
   logic dst_spad;
   logic dst_pbuf;
   logic dst_accum;
   logic dst_stream;
+  logic scale_accum;
   logic spad_read;
   logic spad_write;
   logic pbuf_read;
   logic pbuf_accum_read;
+  logic pbuf_delta_read;
   logic pbuf_write;
-  access_data_t write_data;
+  access_data_t spad_write_data;
+  access_data_t pbuf_write_data;
 
   assign src_pbuf = (pass.src == ev_pkg::XfSrcPbuf);
   assign dst_spad = (pass.dst == ev_pkg::XfDstSpad);
@@ -282,20 +314,25 @@ module ev_xform #(
   assign dst_accum = (pass.dst == ev_pkg::XfDstPbufAccum);
   assign dst_stream = (pass.dst == ev_pkg::XfDstWrite);
 
-  assign spad_read = read_tap && !src_pbuf;
-  assign spad_write = write_tap && dst_spad;
-  assign pbuf_read = read_tap && src_pbuf;
-  assign pbuf_accum_read = accum_read_tap && dst_accum;
-  assign pbuf_write = write_tap && (dst_pbuf || dst_accum);
+  assign scale_accum = (pass.mode == ev_pkg::XfScale) && pass.scale_accum;
 
-  // Result and accumulate holds, one per phase
+  assign spad_read = spad_read_tap && !src_pbuf;
+  assign spad_write = spad_write_tap && dst_spad;
+  assign pbuf_read = buf_read_tap && src_pbuf;
+  assign pbuf_accum_read = accum_read_tap && dst_accum;
+  assign pbuf_delta_read = buf_read_tap && scale_accum;
+  assign pbuf_write = buf_write_tap && (dst_pbuf || dst_accum);
+
+  // Result and accumulate holds, one per phase. An accumulating scale pass keeps the row it
+  // adds in the accumulate hold, which it has no other use for.
   access_data_t result_q[Phases];
   access_data_t accum_q [Phases];
 
   always_comb begin
+    spad_write_data = result_q[spad_write_group.phase];
     for (int unsigned symbol = 0; symbol < AccessSyms; symbol++) begin
-      write_data[symbol] = result_q[write_group.phase][symbol] ^
-          (dst_accum ? accum_q[write_group.phase][symbol] : '0);
+      pbuf_write_data[symbol] = result_q[buf_write_group.phase][symbol] ^
+          (dst_accum ? accum_q[buf_write_group.phase][symbol] : '0);
     end
   end
 
@@ -308,24 +345,30 @@ module ev_xform #(
       pbuf_valid_q <= 1'b0;
     end else begin
       spad_valid_q <= spad_read || spad_write;
-      pbuf_valid_q <= pbuf_read || pbuf_accum_read || pbuf_write;
+      pbuf_valid_q <= pbuf_read || pbuf_accum_read || pbuf_delta_read || pbuf_write;
     end
   end
 
   // Read requests keep the last write data, so the data lines only toggle on writes
   always_ff @(posedge clk_i) begin
     if (spad_read) begin
-      spad_req_o <= access_of(read_group.row, read_group.block, 1'b1, 1'b0, spad_req_o.wdata);
+      spad_req_o <=
+          access_of(spad_read_group.row, spad_read_group.block, 1'b1, 1'b0, spad_req_o.wdata);
     end else if (spad_write) begin
-      spad_req_o <= access_of(write_group.row, write_group.block, 1'b1, 1'b1, write_data);
+      spad_req_o <=
+          access_of(spad_write_group.row, spad_write_group.block, 1'b1, 1'b1, spad_write_data);
     end
     if (pbuf_read) begin
-      pbuf_req_o <= access_of(read_group.row, read_group.block, 1'b0, 1'b0, pbuf_req_o.wdata);
+      pbuf_req_o <=
+          access_of(buf_read_group.row, buf_read_group.block, 1'b0, 1'b0, pbuf_req_o.wdata);
     end else if (pbuf_accum_read) begin
       pbuf_req_o <=
           access_of(accum_read_group.row, accum_read_group.block, 1'b0, 1'b0, pbuf_req_o.wdata);
+    end else if (pbuf_delta_read) begin
+      pbuf_req_o <= delta_access_of(buf_read_group.block, pbuf_req_o.wdata);
     end else if (pbuf_write) begin
-      pbuf_req_o <= access_of(write_group.row, write_group.block, 1'b0, 1'b1, write_data);
+      pbuf_req_o <=
+          access_of(buf_write_group.row, buf_write_group.block, 1'b0, 1'b1, pbuf_write_data);
     end
   end
 
@@ -400,6 +443,28 @@ module ev_xform #(
     else if (mask_tap) mask_q <= mask_next;
   end
 
+  // Row 0 of the buffer port for an accumulating scale pass: slot q of the access takes the
+  // window block of its own column block
+  logic [Slots-1:0][2:0] delta_block_q;
+  access_data_t delta_live;
+  access_data_t delta_data;
+
+  always_ff @(posedge clk_i) begin
+    if (mask_tap && scale_accum) begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        delta_block_q[slot] <= 3'(mask_group.block | slot_block_q[slot]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned symbol = 0; symbol < AccessSyms; symbol++) begin
+      delta_live[symbol] =
+          pbuf_rsp_i.rdata[int'(delta_block_q[symbol/SlotCols])*SlotCols+symbol%SlotCols];
+    end
+    delta_data = (issue_step == '0) ? delta_live : accum_q[issue_phase];
+  end
+
   function automatic logic mask_bit(row_t row);
     logic [MaskGroupRows-1:0] rows_of_group;
     if (RowWidth > 3) begin
@@ -419,6 +484,7 @@ module ev_xform #(
   // Lanes
   sym_t [Lanes-1:0] lane_a_in;
   sym_t [Lanes-1:0] lane_b_in;
+  sym_t [Lanes-1:0] lane_delta;
   sym_t [Lanes-1:0] lane_factor;
   sym_t [Lanes-1:0] lane_a_out;
   sym_t [Lanes-1:0] lane_b_out;
@@ -435,7 +501,10 @@ module ev_xform #(
     case (pass.mode)
       ev_pkg::XfForward: lane_op = LaneForward;
       ev_pkg::XfInverse: lane_op = LaneInverse;
-      ev_pkg::XfScale: lane_op = (issue_step == '0) ? LaneScaleA : LaneScaleB;
+      ev_pkg::XfScale: begin
+        if (pass.scale_accum) lane_op = (issue_step == '0) ? LaneAccumA : LaneAccumB;
+        else lane_op = (issue_step == '0) ? LaneScaleA : LaneScaleB;
+      end
       default: lane_op = LaneXor;
     endcase
   end
@@ -479,6 +548,15 @@ module ev_xform #(
     end
   end
 
+  // Added row of an accumulating scale step: the a side's slot first, then the b side's
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      lane_delta[lane] = (issue_step == '0) ?
+          delta_data[slot_a(lane/SlotCols, 0)*SlotCols+lane%SlotCols] :
+          delta_data[slot_b(lane/SlotCols, 0)*SlotCols+lane%SlotCols];
+    end
+  end
+
   // Heap index of the factor of pair u at pairing bit k in a pass of n layers
   function automatic int unsigned factor_index(int unsigned layers, int unsigned bit_index,
                                                int unsigned pair);
@@ -519,6 +597,7 @@ module ev_xform #(
         .op_i(lane_op),
         .a_i(lane_a_in[lane]),
         .b_i(lane_b_in[lane]),
+        .d_i(lane_delta[lane]),
         .factor_i(lane_factor[lane]),
         .a_o(lane_a_out[lane]),
         .b_o(lane_b_out[lane])
@@ -542,6 +621,7 @@ module ev_xform #(
   always_ff @(posedge clk_i) begin
     if (result_tap && !dst_stream) result_q[result_group.phase] <= result_data;
     if (accum_capture_tap && dst_accum) accum_q[accum_phase] <= pbuf_rsp_i.rdata;
+    else if (issue && issue_step == '0 && scale_accum) accum_q[issue_phase] <= delta_live;
   end
 
   ev_xform_transpose #(
@@ -591,6 +671,11 @@ module ev_xform #(
     if (candidate.dst == ev_pkg::XfDstWrite && candidate.num_layers == 2'd1) begin
       legal = legal && (candidate.first_layer == 4'd0);
     end
+    if (candidate.scale_accum) begin
+      legal = legal && (candidate.mode == ev_pkg::XfScale) &&
+          (candidate.src == ev_pkg::XfSrcSpad) &&
+          (candidate.dst == ev_pkg::XfDstSpad || candidate.dst == ev_pkg::XfDstWrite);
+    end
     return legal;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -603,7 +688,7 @@ module ev_xform #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(spad_read && spad_write))
   else $error("ev_xform: scratchpad read and write in one cycle");
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {pbuf_read, pbuf_accum_read, pbuf_write}
+      {pbuf_read, pbuf_accum_read, pbuf_delta_read, pbuf_write}
   ))
   else $error("ev_xform: two parity-buffer accesses in one cycle");
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -3,11 +3,15 @@
 // a pipeline in which each stage is one cycle of the group's age. Every action on a group
 // (read, twiddle request, lane steps, result, accumulate read, write) happens at a fixed age
 // and is taken from a tap of that pipeline, which keeps reads and writes of a port in
-// distinct frame cycles. After the last group has left the pipeline the pass is done.
+// distinct frame cycles. When the two array ports have different read latencies, the faster
+// port is read later, so that data from either port arrives at the same age. After the last
+// group has left the pipeline the pass is done.
 
 module ev_xform_ctrl #(
     parameter int unsigned SpadReadLatency = ev_pkg::SpadReadLatency,
     parameter int unsigned SpadWriteLatency = ev_pkg::SpadWriteLatency,
+    parameter int unsigned BufReadLatency = ev_pkg::SpadReadLatency,
+    parameter int unsigned BufWriteLatency = ev_pkg::SpadWriteLatency,
     parameter int unsigned TwidLatency = ev_pkg::TwidLatency,
     parameter int unsigned ScaleLatency = ev_pkg::TwidLatency,
     parameter type pass_t = logic,
@@ -46,8 +50,10 @@ module ev_xform_ctrl #(
     output logic reserve_o,
 
     // Taps: a request tap fires one cycle ahead, so the registered request leaves at its age
-    output logic                                 read_o,
-    output group_t                               read_group_o,
+    output logic                                 spad_read_o,
+    output group_t                               spad_read_group_o,
+    output logic                                 buf_read_o,
+    output group_t                               buf_read_group_o,
     output logic                                 twid_o,
     output group_t                               twid_group_o,
     output logic                                 scale_o,
@@ -65,28 +71,35 @@ module ev_xform_ctrl #(
     output group_t                               accum_read_group_o,
     output logic                                 accum_capture_o,
     output logic                                 accum_phase_o,
-    output logic                                 write_o,
-    output group_t                               write_group_o
+    output logic                                 spad_write_o,
+    output group_t                               spad_write_group_o,
+    output logic                                 buf_write_o,
+    output group_t                               buf_write_group_o
 );
 
   import ev_xform_pkg::*;
-
-  // Ages, counted from the cycle a group leaves the address generator
-  localparam int Read = SpadReadLatency;
 
   function automatic int max_int(int a, int b);
     return (a > b) ? a : b;
   endfunction
 
+  // Ages, counted from the cycle a group leaves the address generator. Read is the slower
+  // port's latency, and each port's reads leave its shift later than the group's read age.
+  localparam int Read = max_int(SpadReadLatency, BufReadLatency);
+  localparam int SpadShift = Read - SpadReadLatency;
+  localparam int BufShift = Read - BufReadLatency;
+  localparam int WriteLatency = max_int(SpadWriteLatency, BufWriteLatency);
+
   function automatic int frame_of(int steps);
     return (steps == 3) ? 6 : 4;
   endfunction
 
-  // Read to write distance: at least the result plus one hold cycle, and 2 modulo the frame
-  function automatic int write_distance(int steps);
+  // Read to write distance on one port: at least the result plus one hold cycle, and 2 modulo
+  // the frame
+  function automatic int write_distance(int latency, int steps);
     int earliest;
-    earliest = Read + 2 * steps + 2;
-    return earliest + (frame_of(steps) - (Read + 2 * steps) % frame_of(steps)) % frame_of(steps);
+    earliest = latency + 2 * steps + 2;
+    return earliest + (frame_of(steps) - (latency + 2 * steps) % frame_of(steps)) % frame_of(steps);
   endfunction
 
   localparam int ReadAge = read_age(Read, TwidLatency, ScaleLatency);
@@ -95,28 +108,47 @@ module ev_xform_ctrl #(
   localparam int FactorAge = ReadAge + Read - 1;
   localparam int DataAge = ReadAge + Read;
 
-  function automatic int write_age(int steps);
-    return ReadAge + write_distance(steps);
+  localparam int SpadReadAge = ReadAge + SpadShift;
+  localparam int BufReadAge = ReadAge + BufShift;
+
+  function automatic int spad_write_age(int steps);
+    return SpadReadAge + write_distance(SpadReadLatency, steps);
   endfunction
 
-  // The parity buffer is read whole frames after the scratchpad, so in the same frame cycles
+  function automatic int buf_write_age(int steps);
+    return BufReadAge + write_distance(BufReadLatency, steps);
+  endfunction
+
+  // The buffer port is read for accumulation whole frames after its own read age, so in the
+  // same frame cycles as its reads
   function automatic int accum_read_age(int steps);
-    return ReadAge + ((write_distance(steps) - 2 - Read) / frame_of(steps)) * frame_of(steps);
+    return BufReadAge + ((write_distance(BufReadLatency, steps) - 2 - BufReadLatency) /
+                         frame_of(steps)) * frame_of(steps);
+  endfunction
+
+  function automatic int write_age(int steps);
+    return max_int(spad_write_age(steps), buf_write_age(steps));
   endfunction
 
   localparam int Depth = max_int(
       max_int(write_age(0), write_age(1)), max_int(write_age(2), write_age(3))
   );
   localparam int AgeWidth = $clog2(Depth + 1);
-  localparam int SettleWidth = $clog2(SpadWriteLatency + 2);
+  localparam int SettleWidth = $clog2(WriteLatency + 2);
 
   typedef logic [AgeWidth-1:0] age_t;
 
-  localparam age_t WriteTap[4] = '{
-      age_t'(write_age(0) - 1),
-      age_t'(write_age(1) - 1),
-      age_t'(write_age(2) - 1),
-      age_t'(write_age(3) - 1)
+  localparam age_t SpadWriteTap[4] = '{
+      age_t'(spad_write_age(0) - 1),
+      age_t'(spad_write_age(1) - 1),
+      age_t'(spad_write_age(2) - 1),
+      age_t'(spad_write_age(3) - 1)
+  };
+  localparam age_t BufWriteTap[4] = '{
+      age_t'(buf_write_age(0) - 1),
+      age_t'(buf_write_age(1) - 1),
+      age_t'(buf_write_age(2) - 1),
+      age_t'(buf_write_age(3) - 1)
   };
   localparam age_t AccumReadTap[4] = '{
       age_t'(accum_read_age(0) - 1),
@@ -125,10 +157,10 @@ module ev_xform_ctrl #(
       age_t'(accum_read_age(3) - 1)
   };
   localparam age_t AccumCaptureTap[4] = '{
-      age_t'(accum_read_age(0) + Read),
-      age_t'(accum_read_age(1) + Read),
-      age_t'(accum_read_age(2) + Read),
-      age_t'(accum_read_age(3) + Read)
+      age_t'(accum_read_age(0) + BufReadLatency),
+      age_t'(accum_read_age(1) + BufReadLatency),
+      age_t'(accum_read_age(2) + BufReadLatency),
+      age_t'(accum_read_age(3) + BufReadLatency)
   };
 
   typedef enum logic [2:0] {
@@ -199,8 +231,8 @@ module ev_xform_ctrl #(
         StRun:   if (fire && group_last_i) state_q <= StDrain;
         StDrain: begin
           if (pipe_empty && stream_idle_i) begin
-            settle_q <= SettleWidth'(SpadWriteLatency);
-            state_q  <= (SpadWriteLatency == 0) ? StDone : StSettle;
+            settle_q <= SettleWidth'(WriteLatency);
+            state_q  <= (WriteLatency == 0) ? StDone : StSettle;
           end
         end
         StSettle: begin
@@ -230,8 +262,10 @@ module ev_xform_ctrl #(
 
   // Taps
   always_comb begin
-    read_o = valid_q[ReadAge-1];
-    read_group_o = group_q[ReadAge-1];
+    spad_read_o = valid_q[SpadReadAge-1];
+    spad_read_group_o = group_q[SpadReadAge-1];
+    buf_read_o = valid_q[BufReadAge-1];
+    buf_read_group_o = group_q[BufReadAge-1];
     twid_o = valid_q[TwidAge-1];
     twid_group_o = group_q[TwidAge-1];
     scale_o = valid_q[ScaleAge-1];
@@ -254,8 +288,10 @@ module ev_xform_ctrl #(
     accum_read_group_o = group_q[AccumReadTap[steps_q]];
     accum_capture_o = valid_q[AccumCaptureTap[steps_q]];
     accum_phase_o = group_q[AccumCaptureTap[steps_q]].phase;
-    write_o = valid_q[WriteTap[steps_q]];
-    write_group_o = group_q[WriteTap[steps_q]];
+    spad_write_o = valid_q[SpadWriteTap[steps_q]];
+    spad_write_group_o = group_q[SpadWriteTap[steps_q]];
+    buf_write_o = valid_q[BufWriteTap[steps_q]];
+    buf_write_group_o = group_q[BufWriteTap[steps_q]];
   end
 
   // Lane steps, decided a cycle ahead so that the routing network selects from flops

@@ -1,6 +1,7 @@
 // One butterfly lane. Stage one registers a, the b-side base (a + b, b or zero), the
 // multiplier operand and the factor; stage two multiplies and adds the product to either
-// side. Precomputing a + b leaves one multiply and one XOR in stage two for every step.
+// side. Precomputing a + b leaves one multiply and one XOR in stage two for every step. The
+// accumulating scale steps multiply the side input d instead of a symbol of the pair.
 
 module ev_xform_lane #(
     parameter int unsigned Width = 16,
@@ -16,6 +17,7 @@ module ev_xform_lane #(
     input ev_xform_pkg::lane_op_e             op_i,
     input logic                   [Width-1:0] a_i,
     input logic                   [Width-1:0] b_i,
+    input logic                   [Width-1:0] d_i,
     input logic                   [Width-1:0] factor_i,
 
     output logic [Width-1:0] a_o,
@@ -54,6 +56,16 @@ module ev_xform_lane #(
       end
       LaneScaleB: begin
         base = '0;
+        product_to_a = 1'b0;
+        product_to_b = 1'b1;
+      end
+      LaneAccumA: begin
+        base = b_i;
+        operand = d_i;
+      end
+      LaneAccumB: begin
+        base = b_i;
+        operand = d_i;
         product_to_a = 1'b0;
         product_to_b = 1'b1;
       end

@@ -18,7 +18,9 @@ package ev_xform_pkg;
     LaneInverse = 3'd1,
     LaneXor     = 3'd2,
     LaneScaleA  = 3'd3,
-    LaneScaleB  = 3'd4
+    LaneScaleB  = 3'd4,
+    LaneAccumA  = 3'd5,  // a + w d, b
+    LaneAccumB  = 3'd6   // a, b + w d
   } lane_op_e;
 
   // A group's read leaves this many cycles after the group leaves the address generator, late

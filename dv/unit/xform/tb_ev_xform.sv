@@ -9,7 +9,8 @@ module tb_ev_xform #(
     parameter int unsigned ReadLatency = ev_pkg::SpadReadLatency,
     parameter int unsigned WriteLatency = ev_pkg::SpadWriteLatency,
     parameter int unsigned TwidLatency = ev_pkg::TwidLatency,
-    parameter int unsigned ScaleLatency = ev_pkg::TwidLatency
+    parameter int unsigned ScaleLatency = ev_pkg::TwidLatency,
+    parameter int unsigned FixLatency = 0  // 3 puts ev_fix on the scratchpad request path
 );
 
   import ev_model_pkg::*;
@@ -75,8 +76,10 @@ module tb_ev_xform #(
 
   ev_xform #(
       .Cfg(Cfg),
-      .SpadReadLatency(ReadLatency),
-      .SpadWriteLatency(WriteLatency),
+      .SpadReadLatency(ReadLatency + FixLatency),
+      .SpadWriteLatency(WriteLatency + FixLatency),
+      .BufReadLatency(ReadLatency),
+      .BufWriteLatency(WriteLatency),
       .TwidLatency(TwidLatency),
       .ScaleLatency(ScaleLatency),
       .arr_req_t(arr_req_t),
@@ -113,6 +116,68 @@ module tb_ev_xform #(
       .busy_o(busy)
   );
 
+  // Scratchpad requests as the arrays see them: straight from ev_xform, or through ev_fix in
+  // FixForney mode with every row in B and every Forney factor 1. The data must come out
+  // unchanged, and a factor used in the wrong cycle shows up as random data.
+  logic spad_arr_valid;
+  arr_req_t spad_arr_req;
+
+  if (FixLatency != 0) begin : g_fix
+    typedef row_t [ev_pkg::AccessSlots-1:0] forney_rows_t;
+    typedef sym_t [ev_pkg::AccessSlots-1:0] forney_factors_t;
+
+    fix_cfg_t fix_cfg;
+    fix_result_t fix_result;
+    logic fix_busy;
+    logic forney_valid;
+    forney_rows_t forney_rows;
+    forney_factors_t forney_factor;
+    logic [ev_pkg::TwidLatency-1:0] forney_due;
+
+    always_comb begin
+      fix_cfg = '0;
+      fix_cfg.mode = ev_pkg::FixForney;
+    end
+
+    always @(posedge clk) begin
+      forney_due <= {forney_due[ev_pkg::TwidLatency-2:0], forney_valid === 1'b1};
+    end
+
+    always @(negedge clk) begin
+      for (int q = 0; q < ev_pkg::AccessSlots; q++) begin
+        forney_factor[q] <= forney_due[ev_pkg::TwidLatency-1] ? sym_t'(1) : sym_t'($urandom);
+      end
+    end
+
+    ev_fix #(
+        .Cfg(Cfg),
+        .arr_req_t(arr_req_t),
+        .arr_rsp_t(arr_rsp_t),
+        .fix_cfg_t(fix_cfg_t),
+        .fix_result_t(fix_result_t)
+    ) u_fix (
+        .clk_i(clk),
+        .rst_ni(rst_n),
+        .cfg_i(fix_cfg),
+        .clear_i(1'b0),
+        .xf_req_valid_i(spad_req_valid),
+        .xf_req_i(spad_req),
+        .spad_req_valid_o(spad_arr_valid),
+        .spad_req_o(spad_arr_req),
+        .buf_req_valid_i(pbuf_req_valid),
+        .buf_req_i(pbuf_req),
+        .forney_req_valid_o(forney_valid),
+        .forney_req_row_o(forney_rows),
+        .forney_factor_i(forney_factor),
+        .bad_rows_i('1),
+        .result_o(fix_result),
+        .busy_o(fix_busy)
+    );
+  end else begin : g_direct
+    assign spad_arr_valid = spad_req_valid;
+    assign spad_arr_req   = spad_req;
+  end
+
   // Array ports
   tb_xf_array_if #(
       .Cfg(Cfg),
@@ -132,8 +197,8 @@ module tb_ev_xform #(
       .clk_i(clk)
   );
 
-  assign spad_if.req_valid = spad_req_valid;
-  assign spad_if.req = spad_req;
+  assign spad_if.req_valid = spad_arr_valid;
+  assign spad_if.req = spad_arr_req;
   assign pbuf_if.req_valid = pbuf_req_valid;
   assign pbuf_if.req = pbuf_req;
 
@@ -163,8 +228,8 @@ module tb_ev_xform #(
       ) u_half (
           .clk_i(clk),
           .rst_ni(arrays_rst_n),
-          .req_valid_i((spad_req_valid && spad_req.half == 1'(half)) || preload_valid[half]),
-          .req_i(preload_valid[half] ? preload_req : spad_req),
+          .req_valid_i((spad_arr_valid && spad_arr_req.half == 1'(half)) || preload_valid[half]),
+          .req_i(preload_valid[half] ? preload_req : spad_arr_req),
           .sym_en_i('1),
           .rsp_o(half_rsp[half]),
           .count_reads_o(half_reads[half])
@@ -198,7 +263,7 @@ module tb_ev_xform #(
         .twid_rsp_o(twid_rsp)
     );
 
-    always_ff @(posedge clk) read_half <= {read_half[ReadLatency-2:0], spad_req.half};
+    always_ff @(posedge clk) read_half <= {read_half[ReadLatency-2:0], spad_arr_req.half};
 
     assign spad_rsp = half_rsp[read_half[ReadLatency-1]];
     assign pbuf_rsp = pbuf_unit_rsp;
@@ -359,8 +424,8 @@ xf_env env;
     rst_n = 1'b1;
 
     $display(
-        "tb_ev_xform: m=%0d lanes=%0d lg_n_max=%0d read latency %0d, twiddle latency %0d, test %s",
-        SymWidth, Lanes, LgNMax, ReadLatency, TwidLatency, test_name);
+        "tb_ev_xform: m=%0d lanes=%0d lg_n_max=%0d read latency %0d, twiddle latency %0d, fix latency %0d, test %s",
+        SymWidth, Lanes, LgNMax, ReadLatency, TwidLatency, FixLatency, test_name);
     case (test_name)
       "smoke":  tests.smoke();
       "sizes":  tests.sizes();
@@ -368,6 +433,7 @@ xf_env env;
       "random": tests.random_jobs(count);
       "reset":  tests.reset_in_pass(4);
       "perf":   tests.perf();
+      "accum":  tests.scale_accum();
       default:  env.error($sformatf("unknown test %s", test_name));
     endcase
 

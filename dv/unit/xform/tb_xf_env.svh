@@ -11,6 +11,7 @@ class xf_job;
   int lg_cols;
   int col_count;
   bit mask;
+  bit scale_accum;
   xf_span_q_t spans;  // execution order
   int ready_pct;
   int gap_max;
@@ -28,6 +29,7 @@ class xf_job;
     lg_cols = 8;
     col_count = 1;
     mask = 1'b0;
+    scale_accum = 1'b0;
     ready_pct = 100;
     gap_max = 0;
     whole_transform = 1'b0;
@@ -40,9 +42,10 @@ class xf_job;
     foreach (spans[p])
     spans_text = {spans_text, $sformatf(" %0d+%0d", spans[p].first_layer, spans[p].num_layers)};
     return $sformatf(
-        "%s: %s l=%0d src=%s dst=%s half=%0d rows=%0d.. beta=%h cols=%0d/2^%0d mask=%0d ready=%0d%% passes:%s",
+        "%s: %s%s l=%0d src=%s dst=%s half=%0d rows=%0d.. beta=%h cols=%0d/2^%0d mask=%0d ready=%0d%% passes:%s",
         label,
         mode.name(),
+        scale_accum ? " accumulating" : "",
         lg_size,
         src.name(),
         dst.name(),
@@ -258,7 +261,15 @@ class xf_env;
         ev_pkg::XfForward: for (int j = top; j >= first; j--) fft.fft_layer(data, j, p.beta);
         ev_pkg::XfInverse: for (int j = first; j <= top; j++) fft.ifft_layer(data, j, p.beta);
         ev_pkg::XfXor: for (int j = first; j <= top; j++) xor_layer(data, j);
-        default: for (int i = 0; i < size; i++) data[i] = gf.mul(scale_of(row_base + i), data[i]);
+        default: begin
+          // An accumulating scale adds the factor times row 0 of the parity buffer instead
+          ev_sym_t delta;
+          delta = pbuf_shadow[phys(0, col, p.lg_cols)];
+          for (int i = 0; i < size; i++) begin
+            if (p.scale_accum) data[i] = data[i] ^ gf.mul(scale_of(row_base + i), delta);
+            else data[i] = gf.mul(scale_of(row_base + i), data[i]);
+          end
+        end
       endcase
       for (int i = 0; i < size; i++) begin
         case (p.dst)
@@ -473,7 +484,7 @@ class xf_env;
       pass.lg_cols = 4'(job.lg_cols);
       pass.col_count = col_t'(job.col_count);
       pass.mask_bad_rows = job.mask && (p == 0);
-      pass.scale_accum = 1'b0;
+      pass.scale_accum = job.scale_accum;
       pass.buffer = ev_pkg::BufParity;
       pass.last_of_transform = (p == job.spans.size() - 1);
       run_pass(pass, job.gap_max, job.ready_pct);

@@ -52,6 +52,7 @@ class xf_tests;
     lg_max = 15;
     if (uses_spad) lg_max = min_int(lg_max, LgHalf - job.lg_size);
     if (uses_pbuf) lg_max = min_int(lg_max, LgPbuf - job.lg_size);
+    if (job.scale_accum) lg_max = min_int(lg_max, LgPbuf);
     if (lg_max < lg_min) return 1'b0;
 
     // Narrow tiles mostly, the widest now and then
@@ -357,15 +358,54 @@ class xf_tests;
       end
       if (job.src == ev_pkg::XfSrcPbuf && job.dst == ev_pkg::XfDstPbufAccum)
         job.dst = ev_pkg::XfDstPbuf;
+      job.scale_accum = (job.mode == ev_pkg::XfScale) && (job.src == ev_pkg::XfSrcSpad) &&
+          (job.dst != ev_pkg::XfDstPbuf) && (job.dst != ev_pkg::XfDstPbufAccum);
+      if ($urandom_range(1) == 0) job.scale_accum = 1'b0;
       job.ready_pct = ($urandom_range(2) == 0) ? 100 : 10 + $urandom_range(80);
       job.gap_max = $urandom_range(6);
       placed = place(job, budget >> lg_size);
       if (!placed) begin
         job.src = ev_pkg::XfSrcSpad;
         if (job.dst != ev_pkg::XfDstWrite) job.dst = ev_pkg::XfDstSpad;
+        job.scale_accum = 1'b0;
         placed = place(job, budget >> lg_size);
       end
       if (placed) run(job);
+    end
+  endtask
+
+  // Accumulating scale passes (DELTA) on every shape a scale pass can take, for T from 1 to
+  // 2,048, in place and to the write stream
+  task automatic scale_accum();
+    randomize_scale_table();
+    for (int lg_size = 0; lg_size <= min_int(LgNMax, 11); lg_size++) begin
+      xf_span_q_t spans;
+      spans = xf_planner::single_spans(lg_size);
+      foreach (spans[s]) begin
+        xf_job job;
+        ev_pkg::xf_dst_e dst;
+        dst = ($urandom_range(2) == 0) ? ev_pkg::XfDstWrite : ev_pkg::XfDstSpad;
+        if (spans[s].num_layers == 1 && spans[s].first_layer != 0) dst = ev_pkg::XfDstSpad;
+        job = single(
+            ev_pkg::XfScale,
+            lg_size,
+            spans[s],
+            ev_pkg::XfSrcSpad,
+            dst,
+            1'($urandom),
+            $sformatf(
+                "accumulating scale %0d+%0d, l=%0d",
+                spans[s].first_layer,
+                spans[s].num_layers,
+                lg_size)
+        );
+        job.scale_accum = 1'b1;
+        job.mask = job.mask && spans[s].first_layer + spans[s].num_layers <= 3;
+        job.ready_pct = 30 + $urandom_range(70);
+        job.gap_max = $urandom_range(3);
+        randomize_bad_rows(20);
+        if (place(job, max_int(1, budget >> lg_size))) run(job);
+      end
     end
   endtask
 

@@ -3,29 +3,40 @@
 XFORM_DIR = $(BUILD)/xform
 XFORM_F = rtl/xform/ev_xform.f
 XFORM_RTL = $(shell sed -n 's/^\([^+#].*\.sv\)$$/\1/p' $(XFORM_F))
-# The testbench runs ev_xform against the scratchpad bank array and ev_twid of the design
-XFORM_UNITS = rtl/common/ev_ram_1p.sv rtl/spad/ev_bank_array.sv rtl/twid/ev_twid_table_pkg.sv rtl/twid/ev_twid.sv
+# The testbench runs ev_xform against the scratchpad bank array and ev_twid of the design, and
+# through ev_fix in the configurations with a fix latency
+XFORM_UNITS = rtl/common/ev_ram_1p.sv rtl/spad/ev_bank_array.sv rtl/twid/ev_twid_table_pkg.sv rtl/twid/ev_twid.sv \
+	rtl/fix/ev_fix.sv
 XFORM_TB_SRC = $(wildcard dv/unit/xform/*.sv dv/unit/xform/*.svh)
 XFORM_MODEL_SRC = $(wildcard dv/model/*.sv dv/model/*.svh)
 XFORM_TIMEOUT = 600
 
-# Configurations: m, lanes, lg_n_max, then read, twiddle and scale latencies
-XFORM_CFG_m16_l4 = 16 4 12 3 2 2
-XFORM_CFG_m16_l8 = 16 8 12 3 2 2
-XFORM_CFG_m16_l16 = 16 16 12 3 2 2
-XFORM_CFG_m16_l32 = 16 32 12 3 2 2
-XFORM_CFG_m8_l4 = 8 4 7 3 2 2
-XFORM_CFG_m8_l8 = 8 8 7 3 2 2
-XFORM_CFG_m8_l16 = 8 16 7 3 2 2
-XFORM_CFG_m8_l32 = 8 32 7 3 2 2
-XFORM_CFG_m16_l16_slow = 16 16 12 5 4 3
-XFORM_CFG_m16_l8_fast = 16 8 12 1 1 1
-XFORM_CFG_m8_l4_skew = 8 4 7 2 4 1
+# Configurations: m, lanes, lg_n_max, then read, twiddle and scale latencies, then the
+# ev_fix latency on the scratchpad request path (0 for none)
+XFORM_CFG_m16_l4 = 16 4 12 3 2 2 0
+XFORM_CFG_m16_l8 = 16 8 12 3 2 2 0
+XFORM_CFG_m16_l16 = 16 16 12 3 2 2 0
+XFORM_CFG_m16_l32 = 16 32 12 3 2 2 0
+XFORM_CFG_m8_l4 = 8 4 7 3 2 2 0
+XFORM_CFG_m8_l8 = 8 8 7 3 2 2 0
+XFORM_CFG_m8_l16 = 8 16 7 3 2 2 0
+XFORM_CFG_m8_l32 = 8 32 7 3 2 2 0
+XFORM_CFG_m16_l16_slow = 16 16 12 5 4 3 0
+XFORM_CFG_m16_l8_fast = 16 8 12 1 1 1 0
+XFORM_CFG_m8_l4_skew = 8 4 7 2 4 1 0
+XFORM_CFG_m16_l4_fix = 16 4 12 3 2 2 3
+XFORM_CFG_m16_l8_fix = 16 8 12 3 2 2 3
+XFORM_CFG_m16_l16_fix = 16 16 12 3 2 2 3
+XFORM_CFG_m16_l32_fix = 16 32 12 3 2 2 3
+XFORM_CFG_m8_l4_fix = 8 4 7 3 2 2 3
+XFORM_CFG_m8_l32_fix = 8 32 7 3 2 2 3
+XFORM_CFG_m16_l8_fast_fix = 16 8 12 1 1 1 3
 
-XFORM_TESTS = smoke sizes modes random reset perf
-XFORM_TEST_CFGS = m16_l16
+XFORM_TESTS = smoke sizes modes accum random reset perf
+XFORM_TEST_CFGS = m16_l16 m16_l16_fix
 XFORM_SWEEP_CFGS = m16_l4 m16_l8 m16_l16 m16_l32 m8_l4 m8_l8 m8_l16 m8_l32 \
-	m16_l16_slow m16_l8_fast m8_l4_skew
+	m16_l16_slow m16_l8_fast m8_l4_skew m16_l4_fix m16_l8_fix m16_l16_fix m16_l32_fix \
+	m8_l4_fix m8_l32_fix m16_l8_fast_fix
 
 .PHONY: lint-xform test-xform sweep-xform $(addprefix test-xform-,$(XFORM_SWEEP_CFGS))
 LINT_TARGETS += lint-xform
@@ -54,6 +65,7 @@ $(XFORM_DIR)/%/tb_ev_xform: $(XFORM_F) $(XFORM_RTL) $(XFORM_UNITS) $(XFORM_TB_SR
 		-GSymWidth=$(word 1,$(XFORM_CFG_$*)) -GLanes=$(word 2,$(XFORM_CFG_$*)) \
 		-GLgNMax=$(word 3,$(XFORM_CFG_$*)) -GReadLatency=$(word 4,$(XFORM_CFG_$*)) \
 		-GTwidLatency=$(word 5,$(XFORM_CFG_$*)) -GScaleLatency=$(word 6,$(XFORM_CFG_$*)) \
+		-GFixLatency=$(word 7,$(XFORM_CFG_$*)) \
 		-o $(abspath $@) -f $(XFORM_F) $(XFORM_UNITS) dv/model/ev_model_pkg.sv dv/unit/xform/tb_xf_pkg.sv \
 		dv/unit/xform/tb_xf_array_if.sv dv/unit/xform/tb_ev_xform.sv \
 		> $(XFORM_DIR)/$*/build.log 2>&1 || { tail -40 $(XFORM_DIR)/$*/build.log; exit 1; }

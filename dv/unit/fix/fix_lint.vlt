@@ -1,0 +1,7 @@
+`verilator_config
+// Lint waivers of the ev_fix unit lint, each with its reason
+
+// The shared package declares items for every unit, so most are unused in one unit's lint
+lint_off -rule UNUSEDPARAM -file "*/ev_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/ev_pkg.sv"
+lint_off -rule SYMRSVDWORD -file "*/ev_pkg.sv"
