@@ -1,0 +1,496 @@
+// Solver sequence. Euclid runs on r_(-1) = s_r(x) - gamma and r_0, with mu, both remainders and
+// t_i in a window of four store columns that a transform covers at once, and t_(i-1) in a column
+// of its own. A step finds the reciprocal mu of the divisor by Newton steps, the quotient q, then
+// r_(i+1) = r_(i-1) + q r_i in the value domain and t_(i+1) = t_(i-1) + q t_i, and the two
+// remainders swap columns. Every action (own sweep, transform, inversion, stream) runs to
+// completion before the next, because each one consumes the previous one's result.
+
+module ev_kes_ctrl #(
+    parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
+    parameter type kes_cmd_t = logic,
+    parameter type kes_done_t = logic,
+    parameter int unsigned GroupWidth = 7,
+    parameter int unsigned DegreeWidth = 10,
+    parameter int unsigned TpCol = 4,
+    parameter int unsigned WindowBlocks = 1,
+    localparam int unsigned SymWidth = Cfg.sym_width,
+    localparam int unsigned RowWidth = Cfg.lg_n_max,
+    localparam int unsigned ColIndexWidth = $clog2(2 * Cfg.lanes)
+) (
+    input logic clk_i,
+    // The assertions read rst_ni in disable iff, which Verilator counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input  logic     cmd_valid_i,
+    output logic     cmd_ready_o,
+    input  kes_cmd_t cmd_i,
+
+    output logic      done_valid_o,
+    output kes_done_t done_o,
+    output logic      busy_o,
+
+    // Own sweeps
+    output logic                                      sweep_start_o,
+    output ev_kes_pkg::sweep_op_e                     sweep_op_o,
+    output logic                  [   GroupWidth-1:0] sweep_groups_o,
+    output logic                  [   GroupWidth-1:0] sweep_shift_o,
+    output logic                  [ColIndexWidth-1:0] sweep_col_x_o,
+    output logic                  [ColIndexWidth-1:0] sweep_col_y_o,
+    output logic                  [ColIndexWidth-1:0] sweep_col_z_o,
+    output logic                  [ColIndexWidth-1:0] sweep_col_w_o,
+    output logic                                      sweep_all_cols_o,
+    output logic                  [     RowWidth-1:0] sweep_row_a_o,
+    output logic                  [     SymWidth-1:0] sweep_value_a_o,
+    output logic                  [     RowWidth-1:0] sweep_row_b_o,
+    output logic                  [     SymWidth-1:0] sweep_value_b_o,
+    input  logic                                      sweep_done_i,
+    input  logic                                      sweep_written_valid_i,
+    input  logic                  [     RowWidth-1:0] sweep_written_row_i,
+
+    // Coefficient streams
+    output logic                     io_col_valid_o,
+    output logic [ColIndexWidth-1:0] io_col_o,
+    output logic                     load_o,
+    output logic [       RowWidth:0] load_limit_o,
+    input  logic                     load_done_i,
+    input  logic                     load_degree_valid_i,
+    input  logic [     RowWidth-1:0] load_degree_i,
+    input  logic [     SymWidth-1:0] load_lead_i,
+    output logic                     stream_o,
+    output logic [     RowWidth-1:0] stream_last_o,
+    input  logic                     stream_done_i,
+
+    // Transforms
+    output logic       xform_start_o,
+    output logic       xform_inverse_o,
+    output logic [3:0] xform_lg_size_o,
+    output logic       xform_window_o,
+    input  logic       xform_done_i,
+    input  logic       xform_last_pass_i,
+
+    // Degree of the new remainder from the last inverse pass
+    output logic                     track_clear_o,
+    output logic                     track_arm_o,
+    output logic [ColIndexWidth-1:0] track_col_o,
+    input  logic                     track_busy_i,
+    input  logic                     track_valid_i,
+    input  logic [     RowWidth-1:0] track_row_i,
+    input  logic [     SymWidth-1:0] track_lead_i,
+
+    // Leading term of the reciprocal
+    output logic                   lambda_start_o,
+    output logic [   SymWidth-1:0] lambda_lead_o,
+    output logic [DegreeWidth-1:0] lambda_degree_o,
+    output logic [            3:0] lambda_lg_half_o,
+    input  logic                   lambda_valid_i,
+    input  logic [   SymWidth-1:0] lambda_i
+);
+
+  localparam ev_kes_pkg::image_table_t Images = ev_kes_pkg::image_table(SymWidth, Cfg.field_poly);
+  localparam int unsigned SlotCols = Cfg.lanes / 4;
+  localparam int unsigned MinLgHalf = 4;
+
+  typedef logic [SymWidth-1:0] sym_t;
+  typedef logic [RowWidth-1:0] row_t;
+  typedef logic [DegreeWidth-1:0] degree_t;
+  typedef logic [GroupWidth-1:0] group_t;
+  typedef logic [ColIndexWidth-1:0] col_index_t;
+  typedef logic [1:0] role_t;
+
+  // Window columns: mu always in column 0, so a pass over one column block reaches it alone
+  // at 4 and 8 lanes; the two remainders swap between columns 1 and 2; t_i stays in column 3
+  localparam role_t MuRole = 2'd0;
+  localparam role_t FirstRole = 2'd1;
+  localparam role_t SecondRole = 2'd2;
+  localparam role_t LocatorRole = 2'd3;
+
+  typedef enum logic [4:0] {
+    PhIdle,
+    PhClear,
+    PhInitA,
+    PhInitT,
+    PhLoad,
+    PhCheck,
+    PhLambda,
+    PhMu,
+    PhFirstFwd,
+    PhNewtonMul,
+    PhNewtonInv,
+    PhNewtonShift,
+    PhNewtonFwd,
+    PhQuotMul,
+    PhQuotInv,
+    PhQuotShift,
+    PhQuotFwd,
+    PhUpdateR,
+    PhUpdateT,
+    PhFinalInv,
+    PhAddT,
+    PhCopyT,
+    PhMoveT,
+    PhRotate,
+    PhDone,
+    PhStream
+  } phase_e;
+
+  // Bit length: the number of Newton steps for a quotient of degree q is that of q
+  function automatic logic [3:0] bit_length(degree_t value);
+    logic [3:0] length;
+    length = '0;
+    for (int unsigned index = 0; index < DegreeWidth; index++) begin
+      if (value[index]) length = 4'(index + 1);
+    end
+    return length;
+  endfunction
+
+  function automatic sym_t image_of(logic [3:0] r, logic [3:0] t);
+    return sym_t'(Images[r][t]);
+  endfunction
+
+  // Command and solver state
+  phase_e phase_q;
+  logic started_q;
+  logic [3:0] lg_t_q;
+  logic [3:0] lg_n_q;
+  degree_t t_q;
+  degree_t erasures_q;
+  logic [3:0] clear_block_q;
+
+  role_t ra_q;
+  role_t rb_q;
+  degree_t deg_a_q;
+  degree_t deg_b_q;
+  logic b_zero_q;
+  sym_t lead_b_q;
+  degree_t deg_tc_q;
+
+  logic [3:0] lg_half_q;
+  logic [3:0] newton_left_q;
+  degree_t quotient_degree_q;
+  sym_t lambda_q;
+  logic fail_q;
+  logic t_next_valid_q;
+  degree_t t_next_q;
+
+  // Step sizes
+  logic [DegreeWidth+1:0] stop_lhs;
+  logic [DegreeWidth+1:0] stop_rhs;
+  logic stop;
+  logic [3:0] dividend_bits;
+  logic [3:0] lg_half_next;
+  degree_t half;
+  row_t mu_row;
+  degree_t t_next_degree;
+  group_t groups_full;
+  group_t groups_half;
+  group_t groups_init;
+  group_t groups_t;
+
+  assign stop_lhs = {1'b0, deg_b_q, 1'b0};
+  assign stop_rhs = (DegreeWidth + 2)'(t_q) + (DegreeWidth + 2)'(erasures_q);
+  assign stop = b_zero_q || (stop_lhs < stop_rhs);
+  assign dividend_bits = bit_length(deg_a_q - degree_t'(1));
+  assign lg_half_next = (dividend_bits > 4'(MinLgHalf)) ? dividend_bits : 4'(MinLgHalf);
+  assign half = degree_t'(1) << lg_half_q;
+  assign mu_row = row_t'(half - deg_b_q);
+  assign t_next_degree = quotient_degree_q + deg_tc_q;
+  assign groups_full = group_t'(1) << (lg_half_q - 4'd2);
+  assign groups_half = group_t'(1) << (lg_half_q - 4'd3);
+  assign groups_init = (lg_t_q > 4'(MinLgHalf)) ? group_t'(1) << (lg_t_q - 4'd2) :
+      group_t'(1) << (MinLgHalf - 2);
+  assign groups_t = group_t'(t_next_degree >> 3) + group_t'(1);
+
+  // Phase actions
+  logic sweep_phase;
+  logic xform_phase;
+  logic action_done;
+  logic launch;
+  logic last_clear_block;
+
+  always_comb begin
+    sweep_phase = 1'b0;
+    xform_phase = 1'b0;
+    case (phase_q)
+      PhClear, PhInitA, PhInitT, PhMu, PhNewtonMul, PhNewtonShift, PhQuotMul, PhQuotShift,
+      PhUpdateR, PhUpdateT, PhAddT, PhCopyT, PhMoveT:
+      sweep_phase = 1'b1;
+      PhFirstFwd, PhNewtonInv, PhNewtonFwd, PhQuotInv, PhQuotFwd, PhFinalInv: xform_phase = 1'b1;
+      default: ;
+    endcase
+  end
+
+  assign launch = !started_q;
+  assign last_clear_block = (clear_block_q == 4'(WindowBlocks));
+
+  always_comb begin
+    action_done = 1'b0;
+    if (sweep_phase) action_done = sweep_done_i;
+    else if (xform_phase) action_done = xform_done_i;
+    else if (phase_q == PhLambda) action_done = lambda_valid_i;
+    else if (phase_q == PhLoad) action_done = load_done_i;
+    else if (phase_q == PhStream) action_done = stream_done_i;
+  end
+
+  // Sweep parameters of each phase
+  function automatic col_index_t window_col(role_t role);
+    return col_index_t'(role);
+  endfunction
+
+  always_comb begin
+    sweep_start_o = sweep_phase && launch;
+    sweep_op_o = ev_kes_pkg::SweepFill;
+    sweep_groups_o = groups_full;
+    sweep_shift_o = groups_half;
+    sweep_col_x_o = window_col(MuRole);
+    sweep_col_y_o = window_col(rb_q);
+    sweep_col_z_o = window_col(ra_q);
+    sweep_col_w_o = window_col(MuRole);
+    sweep_all_cols_o = 1'b0;
+    sweep_row_a_o = '0;
+    sweep_value_a_o = '0;
+    sweep_row_b_o = '0;
+    sweep_value_b_o = '0;
+    case (phase_q)
+      PhClear: begin
+        sweep_groups_o = groups_init;
+        sweep_col_w_o = col_index_t'(32'(clear_block_q) * SlotCols);
+        sweep_all_cols_o = 1'b1;
+      end
+      PhInitA: begin
+        sweep_groups_o  = groups_init;
+        sweep_col_w_o   = window_col(FirstRole);
+        sweep_value_a_o = image_of(lg_t_q, lg_n_q);
+        sweep_row_b_o   = row_t'(t_q);
+        sweep_value_b_o = image_of(lg_t_q, lg_t_q);
+      end
+      PhInitT: begin
+        sweep_groups_o  = group_t'(1);
+        sweep_col_w_o   = window_col(LocatorRole);
+        sweep_value_a_o = sym_t'(1);
+      end
+      PhMu: begin
+        sweep_row_a_o   = mu_row;
+        sweep_value_a_o = lambda_q;
+        sweep_row_b_o   = mu_row;
+        sweep_value_b_o = lambda_q;
+      end
+      PhNewtonMul: sweep_op_o = ev_kes_pkg::SweepNewton;
+      PhNewtonShift, PhQuotShift: begin
+        sweep_op_o = ev_kes_pkg::SweepShift;
+        sweep_groups_o = groups_half;
+      end
+      PhQuotMul: begin
+        sweep_op_o = ev_kes_pkg::SweepMul;
+        sweep_col_x_o = window_col(ra_q);
+        sweep_col_y_o = window_col(MuRole);
+      end
+      PhUpdateR: begin
+        sweep_op_o = ev_kes_pkg::SweepMulAdd;
+        sweep_col_w_o = window_col(ra_q);
+      end
+      PhUpdateT: begin
+        sweep_op_o = ev_kes_pkg::SweepMul;
+        sweep_col_y_o = window_col(LocatorRole);
+      end
+      PhAddT: begin
+        sweep_op_o = ev_kes_pkg::SweepAdd;
+        sweep_groups_o = groups_t;
+        sweep_col_z_o = col_index_t'(TpCol);
+      end
+      PhCopyT: begin
+        sweep_op_o = ev_kes_pkg::SweepCopy;
+        sweep_groups_o = groups_t;
+        sweep_col_x_o = window_col(LocatorRole);
+        sweep_col_w_o = col_index_t'(TpCol);
+      end
+      PhMoveT: begin
+        sweep_op_o = ev_kes_pkg::SweepCopy;
+        sweep_groups_o = groups_t;
+        sweep_col_w_o = window_col(LocatorRole);
+      end
+      default: ;
+    endcase
+  end
+
+  // Transforms, streams, tracker and inverter
+  assign xform_start_o = xform_phase && launch;
+  assign xform_inverse_o = (phase_q == PhNewtonInv) || (phase_q == PhQuotInv) ||
+      (phase_q == PhFinalInv);
+  assign xform_lg_size_o = lg_half_q + 4'd1;
+  assign xform_window_o = (phase_q == PhFirstFwd) || (phase_q == PhFinalInv);
+
+  assign io_col_valid_o = (phase_q == PhLoad || phase_q == PhStream) && launch;
+  assign io_col_o = (phase_q == PhLoad) ? window_col(SecondRole) : window_col(LocatorRole);
+  assign load_o = (phase_q == PhLoad) && launch;
+  assign load_limit_o = (RowWidth + 1)'(t_q);
+  assign stream_o = (phase_q == PhStream) && launch;
+  assign stream_last_o = row_t'(deg_tc_q);
+
+  assign track_clear_o = (phase_q == PhFinalInv) && launch;
+  assign track_arm_o = (phase_q == PhFinalInv) && xform_last_pass_i;
+  assign track_col_o = window_col(ra_q);
+
+  assign lambda_start_o = (phase_q == PhLambda) && launch;
+  assign lambda_lead_o = lead_b_q;
+  assign lambda_degree_o = deg_b_q;
+  assign lambda_lg_half_o = lg_half_q;
+
+  // Sequence
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q   <= PhIdle;
+      started_q <= 1'b0;
+    end else begin
+      case (phase_q)
+        PhIdle: begin
+          started_q <= 1'b0;
+          if (cmd_valid_i && cmd_ready_o) phase_q <= PhClear;
+        end
+        PhCheck: begin
+          started_q <= 1'b0;
+          phase_q   <= stop ? PhDone : PhLambda;
+        end
+        PhRotate: begin
+          started_q <= 1'b0;
+          if (!track_busy_i) phase_q <= PhCheck;
+        end
+        PhDone: begin
+          started_q <= 1'b0;
+          phase_q   <= fail_q ? PhIdle : PhStream;
+        end
+        default: begin
+          if (launch) started_q <= 1'b1;
+          else if (action_done) begin
+            started_q <= 1'b0;
+            case (phase_q)
+              PhClear: if (last_clear_block) phase_q <= PhInitA;
+              PhInitA: phase_q <= PhInitT;
+              PhInitT: phase_q <= PhLoad;
+              PhLoad: phase_q <= PhCheck;
+              PhLambda: phase_q <= PhMu;
+              PhMu: phase_q <= PhFirstFwd;
+              PhFirstFwd: phase_q <= (newton_left_q != '0) ? PhNewtonMul : PhQuotMul;
+              PhNewtonMul: phase_q <= PhNewtonInv;
+              PhNewtonInv: phase_q <= PhNewtonShift;
+              PhNewtonShift: phase_q <= PhNewtonFwd;
+              PhNewtonFwd: phase_q <= (newton_left_q == 4'd1) ? PhQuotMul : PhNewtonMul;
+              PhQuotMul: phase_q <= PhQuotInv;
+              PhQuotInv: phase_q <= PhQuotShift;
+              PhQuotShift: phase_q <= PhQuotFwd;
+              PhQuotFwd: phase_q <= PhUpdateR;
+              PhUpdateR: phase_q <= PhUpdateT;
+              PhUpdateT: phase_q <= PhFinalInv;
+              PhFinalInv: phase_q <= PhAddT;
+              PhAddT: phase_q <= PhCopyT;
+              PhCopyT: phase_q <= PhMoveT;
+              PhMoveT: phase_q <= PhRotate;
+              default: phase_q <= PhIdle;
+            endcase
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    case (phase_q)
+      PhIdle: begin
+        if (cmd_valid_i && cmd_ready_o) begin
+          lg_t_q <= cmd_i.lg_t;
+          lg_n_q <= cmd_i.lg_n;
+          t_q <= degree_t'(1) << cmd_i.lg_t;
+          erasures_q <= degree_t'(cmd_i.erasures);
+          clear_block_q <= '0;
+        end
+      end
+      PhClear: if (!launch && action_done) clear_block_q <= clear_block_q + 4'd1;
+      PhLoad: begin
+        if (!launch && action_done) begin
+          ra_q <= FirstRole;
+          rb_q <= SecondRole;
+          deg_a_q <= t_q;
+          deg_tc_q <= '0;
+          b_zero_q <= !load_degree_valid_i;
+          deg_b_q <= degree_t'(load_degree_i);
+          lead_b_q <= load_lead_i;
+        end
+      end
+      PhCheck: begin
+        lg_half_q <= lg_half_next;
+        quotient_degree_q <= deg_a_q - deg_b_q;
+        newton_left_q <= bit_length(deg_a_q - deg_b_q);
+        fail_q <= !b_zero_q && ({1'b0, deg_b_q} >= {1'b0, erasures_q} + {1'b0, deg_tc_q});
+      end
+      PhLambda: if (!launch && action_done) lambda_q <= lambda_i;
+      PhNewtonFwd: if (!launch && action_done) newton_left_q <= newton_left_q - 4'd1;
+      PhAddT: begin
+        if (!launch && action_done) begin
+          t_next_valid_q <= sweep_written_valid_i;
+          t_next_q <= degree_t'(sweep_written_row_i);
+        end
+      end
+      PhRotate: begin
+        if (!track_busy_i) begin
+          ra_q <= rb_q;
+          rb_q <= ra_q;
+          deg_a_q <= deg_b_q;
+          b_zero_q <= !track_valid_i;
+          deg_b_q <= degree_t'(track_row_i);
+          lead_b_q <= track_lead_i;
+          deg_tc_q <= t_next_q;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // Completion. The command is refused during reset and in the first cycle after it.
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) out_of_reset_q <= 1'b0;
+    else out_of_reset_q <= 1'b1;
+  end
+
+  assign cmd_ready_o = out_of_reset_q && (phase_q == PhIdle);
+  assign busy_o = (phase_q != PhIdle);
+  assign done_valid_o = (phase_q == PhDone);
+
+  always_comb begin
+    done_o = '0;
+    done_o.fail = fail_q;
+    done_o.degree = 16'(deg_tc_q);
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cmd_valid_i && cmd_ready_o |-> cmd_i.lg_t >= 4'd1 && cmd_i.lg_t <= 4'd8 &&
+                   32'(cmd_i.erasures) <= (32'd1 << cmd_i.lg_t) &&
+                   cmd_i.lg_n > cmd_i.lg_t && 32'(cmd_i.lg_n) < SymWidth &&
+                   (32'd2 << cmd_i.lg_t) <= (32'd1 << RowWidth))
+  else $error("ev_kes_ctrl: command outside lg T 1..8, f <= T, lg T < lg N < m, 2T rows");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(
+      cmd_i
+  ))
+  else $error("ev_kes_ctrl: command dropped or changed before ready");
+  // The remainder degree drops with every step, and t_(i+1) has the degree Euclid predicts
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   phase_q == PhRotate && !track_busy_i |->
+                   (!track_valid_i || degree_t'(track_row_i) < deg_b_q) &&
+                   t_next_valid_q && t_next_q == t_next_degree)
+  else $error("ev_kes_ctrl: remainder did not drop or locator degree is not as predicted");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   phase_q == PhMu |-> lambda_q != '0 && deg_b_q < half)
+  else $error("ev_kes_ctrl: reciprocal leading term is zero or misplaced");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   phase_q == PhCheck && !stop |-> deg_b_q < deg_a_q)
+  else $error("ev_kes_ctrl: divisor degree not below the dividend's");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |=> !done_valid_o)
+  else $error("ev_kes_ctrl: done longer than one cycle");
+`endif
+
+endmodule
