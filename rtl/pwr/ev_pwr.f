@@ -1,0 +1,2 @@
+rtl/pkg/ev_pkg.sv
+rtl/pwr/ev_pwr.sv
