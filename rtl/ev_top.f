@@ -4,6 +4,8 @@ rtl/common/ev_fifo.sv
 rtl/common/ev_ram_1p.sv
 rtl/common/ev_clock_gate.sv
 rtl/common/ev_reset_sync.sv
+rtl/common/ev_id_ctx.sv
+rtl/pwr/ev_pwr.sv
 rtl/csr/ev_csr_regs_pkg.sv
 rtl/csr/ev_csr_axil.sv
 rtl/csr/ev_csr_coal.sv
@@ -36,11 +38,39 @@ rtl/xform/ev_xform_agen.sv
 rtl/xform/ev_xform_ctrl.sv
 rtl/xform/ev_xform_transpose.sv
 rtl/xform/ev_xform.sv
+rtl/fix/ev_fix.sv
+rtl/loc/ev_loc_pkg.sv
+rtl/loc/ev_loc_store.sv
+rtl/loc/ev_loc_table.sv
+rtl/loc/ev_loc_inv.sv
+rtl/loc/ev_loc_xf.sv
+rtl/loc/ev_loc_form.sv
+rtl/loc/ev_loc_prod.sv
+rtl/loc/ev_loc_deriv.sv
+rtl/loc/ev_loc_copy.sv
+rtl/loc/ev_loc_forney.sv
+rtl/loc/ev_loc_fill.sv
+rtl/loc/ev_loc_roots.sv
+rtl/loc/ev_loc.sv
+rtl/kes/ev_kes_pkg.sv
+rtl/kes/ev_kes_inv.sv
+rtl/kes/ev_kes_lambda.sv
+rtl/kes/ev_kes_sweep.sv
+rtl/kes/ev_kes_io.sv
+rtl/kes/ev_kes_pass.sv
+rtl/kes/ev_kes_track.sv
+rtl/kes/ev_kes_ctrl.sv
+rtl/kes/ev_kes.sv
 rtl/seq/ev_seq_decode.sv
 rtl/seq/ev_seq_job.sv
 rtl/seq/ev_seq_load.sv
 rtl/seq/ev_seq_tile.sv
+rtl/seq/ev_seq_chunks.sv
+rtl/seq/ev_seq_dec.sv
+rtl/seq/ev_seq_delta.sv
 rtl/seq/ev_seq_pass.sv
+rtl/seq/ev_seq_route.sv
+rtl/seq/ev_seq_coef.sv
 rtl/seq/ev_seq_status.sv
 rtl/seq/ev_seq_pbuf.sv
 rtl/seq/ev_seq.sv

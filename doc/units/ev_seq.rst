@@ -3,15 +3,17 @@ ev_seq
 
 ev_seq runs one job at a time. It takes a descriptor from ev_csr, validates it,
 broadcasts the job context to the DMA units, and then drives the whole datapath:
-load commands to ev_rdma, passes to ev_xform, write commands and the status stream
-to ev_wdma, and the scratchpad half select to ev_spad. It also holds the parity
-buffer, the memory in which ENCODE accumulates the transformed data chunks. When
-every read and write of the job has its response, ev_seq hands the job end back to
-ev_csr, which writes the completion record.
+load commands to ev_rdma, passes to ev_xform, commands to ev_loc and ev_kes, the
+check and correction modes of ev_fix, write commands and the status stream to
+ev_wdma, and the scratchpad half select to ev_spad. It holds the parity buffer, in
+which ENCODE accumulates the transformed data chunks and the decode jobs keep the
+syndrome and Omega of a tile. It also owns ev_xform's pass port and buffer port and
+lends them to ev_loc and ev_kes. When every read and write of the job has its
+response, ev_seq hands the job end back to ev_csr, which writes the completion
+record.
 
-This build carries ENCODE. DELTA, VERIFY, RECOVER and REPAIR are decoded and
-validated, and complete as INVALID without traffic until ev_loc, ev_kes and ev_fix
-are in (see Job types not yet built).
+This build carries ENCODE, DELTA, RECOVER and REPAIR. VERIFY is decoded and
+validated, and completes as INVALID without traffic (see Job types not yet built).
 
 Structure
 ---------
@@ -23,8 +25,9 @@ Structure
    * - Module
      - Contents
    * - ``ev_seq``
-     - Unit top. Connects the modules below and shares the load and write
-       command ports between their two sources each.
+     - Unit top. Connects the modules below, selects the runner of the job type,
+       and shares the load and write command ports between the job state machine,
+       the runner and the status stream.
    * - ``ev_seq_decode``
      - Descriptor validation and the derived job geometry (k, lg N, chunk count,
        tile width and count, last tile width), registered over two cycles.
@@ -38,9 +41,23 @@ Structure
      - ENCODE runner. Takes loaded chunks in order, skips the all-zero ones,
        swaps the halves, asks for the chunk transforms and, at the end of each
        tile, for the parity transform and its write command.
+   * - ``ev_seq_dec``
+     - Decode runner of RECOVER and REPAIR: tile loads, halves, the decode program
+       of each tile, the write-out of the rebuilt rows, and the REPAIR solves.
+   * - ``ev_seq_chunks``
+     - Chunk flags of a decode tile (holds a bad row, holds a live row) from two
+       OR trees over the bad set.
+   * - ``ev_seq_delta``
+     - DELTA runner: the three loads of a tile, the two one-row passes that form
+       the difference, and the scale pass that streams the new parity.
    * - ``ev_seq_pass``
-     - Pass program generator. Splits one transform into passes and issues them
-       to ev_xform, one at a time.
+     - Pass program generator. Splits one transform into passes and issues them,
+       one at a time.
+   * - ``ev_seq_route``
+     - Pass port shared by ev_seq, ev_loc and ev_kes, the buffer-port router, and
+       the ev_fix configuration held with each pass.
+   * - ``ev_seq_coef``
+     - Column streamer from the parity buffer to ev_kes.
    * - ``ev_seq_status``
      - Status store and the status-array stream toward ev_wdma.
    * - ``ev_seq_pbuf``
@@ -69,18 +86,23 @@ Job flow
        (error index 0xFFFE) and no status array is written. A later load done
        that carries the index 0xFFFE counts as the same error, because ev_rdma
        may find the failing pointer beat only after the LoadPointers done.
+   * - ``COUNT``
+     - Three cycles for ev_rdma's bad-set count to settle. A RECOVER or REPAIR job
+       with more than T erased shards then drains and ends as INVALID, with only
+       the pointer list read.
    * - ``RUN``
-     - The ENCODE loader and runner work until every tile is written and every
+     - The runner of the job type works until every tile is written and every
        write command has its done.
    * - ``STOP``
-     - Entered on an abort or the first read or write error during ``POINTERS``
-       or ``RUN``. Nothing new is offered, and a command already offered is
-       left to complete its handshake. Then ``job_stop_o`` pulses for one cycle.
+     - Entered on an abort, the first read or write error during ``POINTERS``,
+       ``COUNT`` or ``RUN``, or a decode tile that fails for good (FAILED).
+       Nothing new is offered, and a command already offered is left to complete
+       its handshake. Then ``job_stop_o`` pulses for one cycle.
    * - ``DRAIN``
-     - Wait until no pass is in flight and both ``rdma_idle_i`` and
-       ``wdma_idle_i`` are high.
+     - Wait until no pass is in flight, ev_loc and ev_kes have answered every
+       command, and both ``rdma_idle_i`` and ``wdma_idle_i`` are high.
    * - ``STATUS``
-     - When STATUS_EN is set and the outcome writes a status array (OK,
+     - When STATUS_EN is set and the outcome writes a status array (OK, FAILED,
        WRITE_ERROR, or READ_ERROR on a shard), one WriteStatus command and
        ceil(n / 64) status beats, then its done.
    * - ``END``
@@ -102,8 +124,23 @@ registers the descriptor, the second evaluates every rule in parallel and the
 derived geometry, and registers both. Nothing here is on a long path. The
 arithmetic is two 16-bit subtractions (k = n - T and n - 1), one 20-bit decrement
 (shard symbols - 1), a leading-one search for lg N and three shifts by lg T or by
-lg P_e. The last chunk is (n - 1) >> r, the last tile (S - 1) >> lg P_e and the
-last tile's width ((S - 1) mod P_e) + 1, where S is the shard length in symbols.
+lg P. The last chunk is (n - 1) >> r, the last tile (S - 1) >> lg P and the last
+tile's width ((S - 1) mod P) + 1, where S is the shard length in symbols and P the
+tile width of the job type:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Job
+     - Tile width P (capped at 2^15)
+   * - ENCODE
+     - P_e = ``pbuf_symbols`` / T, a chunk of T rows fills the parity buffer
+   * - DELTA
+     - the smaller of P_e and ``half_symbols`` / 2^max(r + 1, 2), so that rows T
+       and T + 1 of a half are free for the new and the old data
+   * - RECOVER, REPAIR
+     - ``half_symbols`` / N, a whole tile of N rows fills a half
 
 An INVALID job end carries the tag, ring index, queue and status, error index
 0xFFFF and zero in every other field.
@@ -114,8 +151,8 @@ Job types not yet built
 A descriptor whose opcode is not built completes as INVALID without reading the
 pointer list, as the host interface states for an opcode whose ``JOBS`` bit is
 clear. ev_seq exports the mask of built opcodes as the constant ``jobs_built_o``
-(bit i for opcode i), and ev_csr shows it in ``JOBS``. Only ENCODE is set in it at
-present.
+(bit i for opcode i), and ev_csr shows it in ``JOBS``. ENCODE, DELTA, RECOVER and
+REPAIR are set in it, VERIFY is not.
 
 ENCODE
 ------
@@ -213,16 +250,166 @@ up and a forward transform top down.
      - 0:3, 3:3, 6:3, 9:2
 
 The table is a constant that the module computes at elaboration. Every pass of a
-transform carries the same lg_size, beta, half, row base 0, lg_cols and column
-count. Intermediate passes write in place (``XfDstSpad`` for a chunk,
-``XfDstPbuf`` for the parity), and the last one carries the transform's
-destination and ``last_of_transform``.
+transform carries the same lg_size, beta, half, row base, lg_cols and column count.
+A transform request names three places: the source of its first pass, the work
+store in which the intermediate passes run in place (the scratchpad half or the
+parity buffer), and the destination of its last pass, which also carries
+``last_of_transform``. An ENCODE chunk reads and works in the scratchpad and ends in
+the parity buffer. The decode correction reads the parity buffer and works and ends
+in the scratchpad.
+
+A request may also ask for ``mask_bad_rows`` on its first pass, for a single
+``XfScale`` pass (with the access shape of min(r, 3) layers at layer 0, and
+``scale_accum`` for DELTA), and for an ev_fix mode on its last pass. Every other
+pass runs with ev_fix off. Every pass goes to ``ev_pkg::BufParity``.
 
 One pass is in flight at a time. Each pass reads what the one before it wrote, so
 the next one may start only after ``pass_done``, and the half swap and the parity
 overwrite also need the array to be clear. The cost is ev_xform's drain once per
 pass, which is tens of cycles against 6,144 cycles for a three-layer pass of the
 (1024, 960) workload.
+
+DELTA
+-----
+
+ev_loc first puts g_j, the parity of a unit vector at position j + T, into its scale
+table (LocDelta, issued when the job starts running). The tiles are then walked in
+order, each with three loads into the DMA half:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Load
+     - Rows of the half
+   * - LoadRows, positions 0 to T - 1
+     - old parity in rows 0 to T - 1
+   * - LoadDelta, one row
+     - new data of shard j in row T
+   * - LoadRows, position j + T, one row
+     - old data of shard j in row T + 1
+
+Once the three are done and the array is free, the halves swap and the tile runs
+three passes. A one-row copy (``XfXor``, lg_size 0, row base T) puts the new data
+into row 0 of the parity buffer, and a one-row accumulate (row base T + 1) adds the
+old data, so row 0 holds d = new - old. The write command for positions 0 to T - 1
+goes next, and then one ``XfScale`` pass with ``scale_accum`` over rows 0 to T - 1
+of the half, which streams x + g_j[p] d to ev_wdma (``XfDstWrite``). The next tile
+loads while the current one runs, as in ENCODE.
+
+ev_rdma reports a read error on the new data with the index 0xFFFD, and
+``DATA_WRITTEN`` is set by ev_wdma's first parity write burst. A DELTA that stops
+after a burst has left the parity partly updated, which the record shows.
+
+Decode program
+--------------
+
+RECOVER and REPAIR share one runner. A decode tile is N rows by P = ``half_symbols``
+/ N columns and fills one scratchpad half. Every tile is loaded with one LoadRows
+command for positions 0 to N - 1 with ``skip_bad``, so rows in the bad set B are
+never read and padding rows n to N - 1 are zero-filled by ev_rdma.
+
+When the job starts running, ev_seq sends LocBuild to ev_loc and the load of tile 0
+to ev_rdma at once. ev_loc builds the locator with passes that it issues through
+ev_seq while the tile loads. The halves swap when the array is free, ev_loc has
+finished, the DMA half is loaded, and no write-out still reads the DMA half. Then the
+array half's tile is decoded while the next tile loads into the other half.
+
+The program of one tile, for T = 2^r and chunks c of T rows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 94
+
+   * - Step
+     - Transform
+   * - 1
+     - For every chunk c that holds a live row (neither in B nor padding):
+       IFFT_T at omega_cT in place at row base cT, bad rows masked on the first
+       pass, the last pass into the parity buffer (overwrite for the first such
+       chunk, accumulate after it). The parity buffer then holds S.
+   * - 2
+     - FFT_T at beta* = omega_N in the parity buffer.
+   * - 3
+     - One ``XfScale`` pass over parity-buffer rows 0 to T - 1, row i times
+       Lambda_B(beta* + omega_i) from ev_loc's coset table.
+   * - 4
+     - IFFT_T at beta* in the parity buffer, Omega. ev_fix checks the writes of
+       its last pass (``FixCheck``), after a clear pulse.
+   * - 5
+     - For every chunk c that holds a row in B: FFT_T at omega_cT from the parity
+       buffer into the scratchpad at row base cT, ev_fix in ``FixForney`` on the
+       last pass, so every row in B is written as F_e Omega(omega_e).
+
+Between steps 4 and 5 ev_seq waits for the pass to finish and for ev_fix's busy
+output to fall, and then reads its result. ev_fix checks whole column blocks, so
+columns at or past the tile width hold stale data, and a tile fails only when the
+first failing column lies inside its width. The chunk flags come from two OR trees
+in ``ev_seq_chunks``, one over B and one over the live rows (taken when the locator
+is built), with the chunk of T rows at index c as node N / T + c of the tree. The
+walk takes two cycles per chunk.
+
+After step 5 the tile waits for the next swap. In the swap cycle ev_seq issues the
+write-out of the decoded tile, from the half that the array has just left: WriteRows
+from the scratchpad for positions 0 to n - 1 with ``only_bad``, so only rows in B are
+read and written. The refill of that half, with ``skip_bad``, runs at the same time
+on the other rows. The next swap waits for the write-out's done. After the last tile
+one more swap sends its write-out, and the job ends with that write's done.
+
+For RECOVER a failing tile cannot happen within the code's bound, since f <= T is
+checked after the pointer list. If it does happen (the kept shards are themselves
+corrupt), the stripe stops as FAILED. Tiles written before it stay written.
+
+REPAIR solves
+~~~~~~~~~~~~~
+
+A REPAIR tile that fails step 4 is solved instead. ev_seq waits until the write-out
+of the previous tile has finished, because that tile passed without the shards about
+to be located and its rows of them must not be written. Then:
+
+1. KES command to ev_kes (lg T, lg N, f = |B|), and the failing column's Omega, T
+   coefficients from parity-buffer rows 0 to T - 1, streamed from the parity buffer's
+   own port by ``ev_seq_coef``.
+2. On ev_kes's done: FAILED if the solve failed, otherwise LocRoots to ev_loc with
+   the degree of t_i. ev_kes streams t_i to ev_loc directly.
+3. On ev_loc's done: FAILED if it failed or found no new root. Otherwise ev_loc has
+   marked the new roots in ev_rdma's bad set.
+4. Four cycles later (the bad set is updated two cycles after each mark), LocBuild
+   with the grown B, and the live-row map is taken again.
+5. The tile is loaded again. Whatever the DMA half held is dropped, and the tile after
+   it is loaded again later. The array half's data of the failing tile is dead.
+
+The tile is then decoded again from step 1, so a second column that shares the new
+shard passes. Every KES command counts as a solve, including one that fails, and the
+record carries the count. A solve needed when the solves already equal the limit fails
+the stripe. The limit is the descriptor's, raised to floor((T - f) / 2) with f the count
+of erased shards after the pointer list. ev_loc fails a solve that would push |B|
+past T. The ownership of the pass port moves to ev_kes from the KES command to its
+done and to ev_loc from each ev_loc command to its done.
+
+Pass and buffer ports
+---------------------
+
+ev_loc and ev_kes issue their own passes (product trees, root search, g_j, Euclid
+steps) through ev_seq. ``ev_seq_route`` forwards the passes of one owner at a time:
+ev_loc from each ev_loc command handshake to its done, ev_kes from the KES command to
+its done, and ev_seq otherwise. The owner only changes while its predecessor has
+nothing in flight, because every command is issued with the pass generator idle, and
+pass dones go back to the owner of the pass in flight.
+
+At each pass handshake the router registers the pass's ``buffer`` field and steers
+ev_xform's buffer port by it until the next handshake: ``BufParity`` to the parity
+buffer, ``BufLocator`` and ``BufSolver`` to the ports toward ev_loc and ev_kes. Every
+store answers a read three cycles after the request, so the response mux needs no
+delay line. The parity buffer has a second requester, ``ev_seq_coef``, which reads
+one column for ev_kes while no pass uses the parity buffer. Each of its reads fetches
+eight rows of the column, which the bank map places in eight different bank groups.
+
+The router also registers ev_fix's configuration with each pass: the mode of the
+pass (off for every pass of ev_loc and ev_kes and for every pass of a transform but
+its last), |B|, T and the tile width. A pass whose configuration differs from the
+held one waits while ev_fix is busy, so the configuration never changes under a
+request that ev_fix still holds. Consecutive passes with ev_fix off do not wait.
 
 Errors, abort and drain
 -----------------------
@@ -240,14 +427,35 @@ the job leaves ``DRAIN`` once no pass is in flight and both DMA units report idl
 Since every unit returns to idle only when nothing of the job is queued, executing
 or outstanding, no response of the job can arrive after its end.
 
+ev_loc and ev_kes have no stop input, so a command that either has taken runs to its
+done, with its passes, and ``DRAIN`` waits for it. A successful solve is always
+followed by its LocRoots, even after a stop, because ev_kes holds t_i until ev_loc
+takes it and would otherwise refuse the next job's solve. The located rows of such a
+late LocRoots join the bad set and show as UNRECOVERED in a status array.
+
+A decode tile that fails for good (RECOVER's check, or a REPAIR solve that fails,
+finds nothing new or exceeds the limit) records FAILED with the error index 0xFFFF
+and stops the job the same way. The status array then follows, as for an error.
+
+Abort and error cases at the ports, with the records and status arrays they give, are
+listed in the host interface chapter (Errors, Outcomes of the data jobs).
+
 Status array
 ------------
 
-There is at most one shard-level event per ENCODE job, the first error, so the
-status store keeps the failing list index and its code rather than a byte per
-shard. The stream produces beat i from that record: byte j of the beat is the
-error code when 64 i + j is the recorded index and ShardOk otherwise. The erased
-and located sets of the decode jobs will enter here as bitmaps.
+There is at most one shard-level event per ENCODE or DELTA job, the first error, so
+the status store keeps the failing list index and its code rather than a byte per
+shard. The stream produces beat i from that record in one cycle: byte j of the beat
+is the error code when 64 i + j is the recorded index and ShardOk otherwise.
+
+The decode jobs also report the bad set, which ev_rdma keeps as bitmaps by code
+position (B, and the located rows within it). Their beats are filled one byte per
+cycle. A counter walks the list index L and, beside it, the code position p, which
+starts at T and wraps to 0 when L reaches k. Byte L is the recorded error code when L
+is the recorded index. Otherwise it is OK when p is not in B, ERASED or LOCATED (by
+the located bitmap) when the job ended OK, and UNRECOVERED when it did not. A status
+array of n shards takes about n cycles, against the thousands of cycles of any decode
+tile.
 
 DATA_WRITTEN comes from ev_wdma's ``data_written_o``, which is set by the first
 shard write burst of the job.
@@ -328,6 +536,22 @@ cycles instead of 6,144. The second ``perf`` run models that drain and ends the 
 in 430,692 cycles, 4.56 symbols per cycle. Forming bursts from the beats of one row
 would remove the loss.
 
+RECOVER timing
+~~~~~~~~~~~~~~
+
+For RECOVER (4096, 2048) with chunk 0 erased and 4 KiB shards, a tile is 4,096 rows
+by 32 columns and a stripe has 64 tiles. Each tile runs 17 passes: four for the
+inverse transform of chunk 1, four at beta*, one scale pass, four for Omega and four
+for the correction of chunk 0. A 2,048-point transform is three three-layer passes
+of 6,144 cycles and one two-layer pass of 4,096 cycles at 16 lanes, 22,528 cycles, so
+the four transforms of a tile take 90,112 cycles, the same as the model's bound per
+tile (5,788,288 / 64 is about 90,400 with the locator). The scale pass, the pass
+drains, the check wait and the walk add a few thousand cycles, and the loads (2,048
+rows of 64 bytes) and the write-out of the previous tile run under the transforms.
+Counted this way a stripe takes about 6.1 million cycles. ``tb-test-recover_perf``
+measures 6,136,889 cycles, 1.060 times the bound of 5,788,288, against the target of
+1.3, in the testbench's far-memory setting.
+
 Storage
 -------
 
@@ -343,7 +567,13 @@ Storage
    * - Job registers
      - The descriptor fields that the job uses, the derived geometry, the first
        error, the loader and runner positions and the in-flight counters,
-       about 400 flops.
+       about 600 flops.
+   * - Live-row map
+     - 2^lg_n_max flops (4,096 at the default build), the rows neither in B nor
+       padding, taken when the locator is built. It stays in flops, because the OR
+       tree reads every bit of it in every cycle, which no RAM port can serve.
+   * - Status beat
+     - 512 flops for the byte-filled beat of the decode jobs.
 
 Ports
 -----
@@ -400,17 +630,56 @@ Every struct type is a type parameter, filled by ev_top from
      - ev_wdma idle, and a shard write burst of this job has been issued.
    * - ``pass_valid_o``, ``pass_ready_i``, ``pass_o``
      - out
-     - Passes to ev_xform (``pass_t``).
+     - Passes to ev_xform (``pass_t``), from the owner of the pass port.
    * - ``pass_done_valid_i``, ``pass_done_i``
      - in
      - Pass done from ev_xform (``pass_done_t``).
+   * - ``loc_pass_*``, ``kes_pass_*``
+     - in, out
+     - Pass requests of ev_loc and ev_kes with the handshake of the pass port
+       (``valid_i``, ``ready_o``, ``pass_i``, ``done_valid_o``, ``done_o``).
+   * - ``loc_buf_req_valid_o``, ``loc_buf_req_o``, ``loc_buf_rsp_i``
+     - out, out, in
+     - ev_xform's buffer-port requests during a ``BufLocator`` pass, to ev_loc's
+       store.
+   * - ``kes_buf_req_valid_o``, ``kes_buf_req_o``, ``kes_buf_rsp_i``
+     - out, out, in
+     - The same for ``BufSolver`` and ev_kes's store.
+   * - ``loc_cmd_valid_o``, ``loc_cmd_ready_i``, ``loc_cmd_o``
+     - out
+     - LocBuild, LocRoots and LocDelta commands (``loc_cmd_t``).
+   * - ``loc_done_valid_i``, ``loc_done_i``
+     - in
+     - ev_loc done pulse (``loc_done_t``).
+   * - ``kes_cmd_valid_o``, ``kes_cmd_ready_i``, ``kes_cmd_o``
+     - out
+     - Solve commands (``kes_cmd_t``).
+   * - ``kes_done_valid_i``, ``kes_done_i``
+     - in
+     - ev_kes done pulse (``kes_done_t``).
+   * - ``kes_coef_valid_o``, ``kes_coef_ready_i``, ``kes_coef_o``, ``kes_coef_last_o``
+     - out
+     - Omega of the failing column toward ev_kes, index 0 first.
+   * - ``fix_cfg_o``, ``fix_clear_o``
+     - out
+     - ev_fix mode with f, T and the tile width, held with the pass in ev_xform, and
+       the clear pulse before a check.
+   * - ``fix_result_i``, ``fix_busy_i``
+     - in
+     - ev_fix check result, and its busy output. No pass is handed over while
+       ev_fix is busy, so its configuration never changes under a request.
+   * - ``bad_rows_i``, ``bad_count_i``, ``located_rows_i``
+     - in
+     - Bad set B by code position, \|B\|, and the rows located by REPAIR, from
+       ev_rdma.
    * - ``array_half_o``
      - out
      - Scratchpad half that ev_xform owns.
    * - ``pbuf_req_valid_i``, ``pbuf_req_i``, ``pbuf_rsp_o``
      - in, in, out
-     - Parity buffer array port from ev_xform (``arr_req_t``, ``arr_rsp_t``),
-       with the scratchpad's read latency.
+     - ev_xform's buffer port (``arr_req_t``, ``arr_rsp_t``), routed to the store
+       that the pass names. Every store answers with the scratchpad's read
+       latency.
    * - ``count_pbuf_reads_o``
      - out
      - Symbols read from the parity buffer since reset, 32 bits.
@@ -427,11 +696,17 @@ Assertions
 Each module ends with its concurrent assertions:
 
 * every outgoing valid (job end, pointer list, load, write, status command and
-  beat, transform request, pass) holds with a stable payload until its ready;
+  beat, transform request, pass, ev_loc command, coefficient) holds with a stable
+  payload until its ready;
 * a load never targets the half on ``array_half_o``, and the half flips only when
-  the pass generator is idle and no LoadRows is offered or outstanding;
-* every pass carries the half on ``array_half_o``, layers inside the transform, a
-  one-layer pass only at layer 0, and no layers exactly when lg_size is 0;
+  the pass generator is idle and no load or write-out is offered or outstanding;
+* every pass of ev_seq carries the half on ``array_half_o``, layers inside the
+  transform, a one-layer pass only at layer 0, and no layers exactly when lg_size is
+  0 (scale passes excepted);
+* the buffer select and the pass owner do not change while a pass is in flight, the
+  fix mode does not change while ev_fix is busy, and no column read of the parity
+  buffer meets a pass that uses it;
+* a decode tile transform starts only after the locator is built;
 * at most one pass in flight, ``pass_done`` only with a pass in flight and with
   its tag;
 * load dones only with a LoadRows outstanding and with its tag, write dones only
@@ -440,8 +715,8 @@ Each module ends with its concurrent assertions:
   offered;
 * the two sources of each command port are never active together, and nothing is
   offered while ev_seq is idle;
-* ``job_end_valid_o`` only with no pass in flight and both DMA units idle, and it
-  holds until taken;
+* ``job_end_valid_o`` only with no pass in flight, the drain left only with both
+  DMA units idle, and the job end holds until taken;
 * a load done comes only inside a started job, and a write done only once data
   work has begun;
 * a recorded status index lies inside the stripe, and the status array is sent at
@@ -486,7 +761,8 @@ default build only), with seed 1, from random initial state and with assertions 
      - 16 jobs of random n, T, shard length and zero chunks, STATUS_EN random.
    * - ``invalid``
      - One descriptor per validation rule, legal descriptors of the job types not
-       built, and the largest legal n and shard length.
+       built, and the largest legal n and shard length. The layout build skips the
+       rule on REPAIR with T above 256, which needs n of 1,024 or more.
    * - ``errors``
      - A pointer-list read error, reported on the LoadPointers done and on the
        next load's done, data read errors at random shards (with and
@@ -504,7 +780,14 @@ default build only), with seed 1, from random initial state and with assertions 
      - 4,000 random three-layer accesses to the parity buffer through its array
        port, reads checked after the read latency, and the read counter.
 
-``make test-seq`` runs all 17 and passes. ``make lint-seq`` runs Verilator
+``make test-seq`` runs all 17 and passes.
+
+The unit testbench does not reach the DELTA, RECOVER and REPAIR programs. Its
+ev_loc, ev_kes and ev_fix ports are tied off (commands always ready, no dones, no
+failing check), and its ev_xform model has no scale, mask or Forney step, so those
+programs are exercised only by the top-level tests of the verification plan. The
+``invalid`` test skips the legal descriptors of the built job types, which it reads
+from ``jobs_built_o``. ``make lint-seq`` runs Verilator
 ``-Wall`` and slang on both builds, through a wrapper that fills the type
 parameters, and passes with the waivers in ``dv/unit/seq/ev_seq_lint.vlt`` (package
 items that this unit does not use, and the wrapper's generic ports).

@@ -6,7 +6,12 @@ rtl/seq/ev_seq_decode.sv
 rtl/seq/ev_seq_job.sv
 rtl/seq/ev_seq_load.sv
 rtl/seq/ev_seq_tile.sv
+rtl/seq/ev_seq_chunks.sv
+rtl/seq/ev_seq_dec.sv
+rtl/seq/ev_seq_delta.sv
 rtl/seq/ev_seq_pass.sv
+rtl/seq/ev_seq_route.sv
+rtl/seq/ev_seq_coef.sv
 rtl/seq/ev_seq_status.sv
 rtl/seq/ev_seq_pbuf.sv
 rtl/seq/ev_seq.sv

@@ -1,7 +1,8 @@
 // Transform sequencer: runs one job at a time from ev_csr's dispatch to its job end. It
-// validates the descriptor, starts the DMA units with the job context, and for ENCODE
-// streams data chunks through inverse transforms into the parity buffer, then writes each
-// tile's parity through a forward transform. Errors and aborts stop the job and drain it.
+// validates the descriptor, starts the DMA units with the job context and hands the job to
+// the runner of its type: ENCODE chunks into the parity buffer, DELTA parity updates, or
+// the RECOVER decode tiles with ev_loc and ev_fix. It shares ev_xform's pass and buffer
+// ports with ev_loc and ev_kes. Errors and aborts stop the job and drain it.
 
 module ev_seq #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
@@ -16,7 +17,14 @@ module ev_seq #(
     parameter type status_beat_t = logic,
     parameter type job_t = ev_pkg::job_t,
     parameter type job_end_t = ev_pkg::job_end_t,
-    parameter type job_ctx_t = ev_pkg::job_ctx_t
+    parameter type job_ctx_t = ev_pkg::job_ctx_t,
+    parameter type loc_cmd_t = logic,
+    parameter type loc_done_t = logic,
+    parameter type kes_cmd_t = logic,
+    parameter type kes_done_t = logic,
+    parameter type fix_cfg_t = logic,
+    parameter type fix_result_t = logic,
+    localparam int unsigned Rows = 1 << Cfg.lg_n_max
 ) (
     input logic clk_i,
     // The assertions read rst_ni in disable iff, which Verilator counts as a synchronous use
@@ -65,6 +73,55 @@ module ev_seq #(
     input  logic       pass_done_valid_i,
     input  pass_done_t pass_done_i,
 
+    // Pass requests of ev_loc and ev_kes
+    input  logic       loc_pass_valid_i,
+    output logic       loc_pass_ready_o,
+    input  pass_t      loc_pass_i,
+    output logic       loc_pass_done_valid_o,
+    output pass_done_t loc_pass_done_o,
+    input  logic       kes_pass_valid_i,
+    output logic       kes_pass_ready_o,
+    input  pass_t      kes_pass_i,
+    output logic       kes_pass_done_valid_o,
+    output pass_done_t kes_pass_done_o,
+
+    // Stores of ev_loc and ev_kes on ev_xform's buffer port
+    output logic     loc_buf_req_valid_o,
+    output arr_req_t loc_buf_req_o,
+    input  arr_rsp_t loc_buf_rsp_i,
+    output logic     kes_buf_req_valid_o,
+    output arr_req_t kes_buf_req_o,
+    input  arr_rsp_t kes_buf_rsp_i,
+
+    // ev_loc and ev_kes commands
+    output logic      loc_cmd_valid_o,
+    input  logic      loc_cmd_ready_i,
+    output loc_cmd_t  loc_cmd_o,
+    input  logic      loc_done_valid_i,
+    input  loc_done_t loc_done_i,
+    output logic      kes_cmd_valid_o,
+    input  logic      kes_cmd_ready_i,
+    output kes_cmd_t  kes_cmd_o,
+    input  logic      kes_done_valid_i,
+    input  kes_done_t kes_done_i,
+
+    // Parity-buffer column toward ev_kes
+    output logic                     kes_coef_valid_o,
+    input  logic                     kes_coef_ready_i,
+    output logic [Cfg.sym_width-1:0] kes_coef_o,
+    output logic                     kes_coef_last_o,
+
+    // ev_fix
+    output fix_cfg_t    fix_cfg_o,
+    output logic        fix_clear_o,
+    input  fix_result_t fix_result_i,
+    input  logic        fix_busy_i,
+
+    // Bad set from ev_rdma
+    input logic [                   Rows-1:0] bad_rows_i,
+    input logic [ev_pkg::ShardIndexWidth-1:0] bad_count_i,
+    input logic [                   Rows-1:0] located_rows_i,
+
     // ev_spad
     output logic array_half_o,
 
@@ -78,13 +135,14 @@ module ev_seq #(
     output logic       idle_o
 );
 
-  // Opcodes whose datapath is in this build, bit i for opcode i: ENCODE
-  localparam logic [5:1] JobsBuilt = 5'b00001;
+  // Opcodes whose datapath is in this build, bit i for opcode i: all but VERIFY
+  localparam logic [5:1] JobsBuilt = 5'b11011;
 
   localparam int unsigned IndexWidth = ev_pkg::ShardIndexWidth;
   localparam int unsigned ColWidth = $clog2(Cfg.half_symbols);
   localparam int unsigned TileWidth = $clog2(ev_pkg::MaxShardBytes);
   localparam int unsigned SymWidth = Cfg.sym_width;
+  localparam int unsigned RowWidth = Cfg.lg_n_max;
 
   // Decode
   logic decode;
@@ -99,6 +157,7 @@ module ev_seq #(
   logic [3:0] lg_tile;
   logic [TileWidth-1:0] last_tile;
   logic [ColWidth-1:0] last_width;
+  logic [7:0] solve_limit;
 
   ev_seq_decode #(
       .Cfg(Cfg),
@@ -120,13 +179,27 @@ module ev_seq #(
       .last_chunk_o(last_chunk),
       .lg_tile_o(lg_tile),
       .last_tile_o(last_tile),
-      .last_width_o(last_width)
+      .last_width_o(last_width),
+      .solve_limit_o(solve_limit)
   );
+
+  // Job type
+  logic is_decode;
+  logic is_delta;
+  logic is_encode;
+  logic xf_ready;
+  logic [7:0] solves;
+
+  assign is_decode = (ctx.opcode == ev_pkg::OpRecover) || (ctx.opcode == ev_pkg::OpRepair);
+  assign is_delta  = (ctx.opcode == ev_pkg::OpDelta);
+  assign is_encode = !is_decode && !is_delta;
 
   // Job state machine
   logic run;
   logic engine_done;
   logic engine_offering;
+  logic engine_fail;
+  logic engine_busy;
   logic passes_idle;
   logic pointers_valid;
   load_cmd_t pointers;
@@ -134,6 +207,7 @@ module ev_seq #(
   logic [IndexWidth-1:0] record_index;
   ev_pkg::shard_status_e record_code;
   logic status_send;
+  logic rebuilt;
 
   ev_seq_job #(
       .job_end_t (job_end_t),
@@ -155,6 +229,9 @@ module ev_seq #(
       .job_queue_i(job_queue),
       .ring_index_i(ring_index),
       .n_i(ctx.n),
+      .lg_t_i(ctx.lg_t),
+      .decode_job_i(is_decode),
+      .bad_count_i(bad_count_i),
       .job_start_o(job_start_o),
       .job_stop_o(job_stop_o),
       .pointers_valid_o(pointers_valid),
@@ -169,6 +246,9 @@ module ev_seq #(
       .run_o(run),
       .engine_done_i(engine_done),
       .engine_offering_i(engine_offering),
+      .engine_fail_i(engine_fail),
+      .engine_busy_i(engine_busy),
+      .solves_i(solves),
       .passes_idle_i(passes_idle),
       .rdma_idle_i(rdma_idle_i),
       .wdma_idle_i(wdma_idle_i),
@@ -177,16 +257,21 @@ module ev_seq #(
       .record_index_o(record_index),
       .record_code_o(record_code),
       .status_send_o(status_send),
+      .rebuilt_o(rebuilt),
       .idle_o(idle_o)
   );
 
   // ENCODE chunk loader
+  logic enc_half;
+  logic enc_run;
   logic rows_valid;
   load_cmd_t rows;
   logic chunk_full;
   logic chunk_all_zero;
   logic chunk_take;
   logic chunk_loading;
+
+  assign enc_run = run && is_encode;
 
   ev_seq_load #(
       .Cfg(Cfg),
@@ -195,17 +280,17 @@ module ev_seq #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(job_start_o),
-      .run_i(run),
+      .run_i(enc_run),
       .lg_t_i(ctx.lg_t),
       .last_chunk_i(last_chunk),
       .lg_tile_i(lg_tile),
       .last_tile_i(last_tile),
       .last_width_i(last_width),
-      .array_half_i(array_half_o),
+      .array_half_i(enc_half),
       .load_valid_o(rows_valid),
       .load_ready_i(load_ready_i),
       .load_o(rows),
-      .load_done_valid_i(load_done_valid_i),
+      .load_done_valid_i(load_done_valid_i && is_encode),
       .load_done_tag_i(load_done_i.tag),
       .load_all_zero_i(load_done_i.all_zero),
       .load_error_i(load_done_i.error),
@@ -216,18 +301,18 @@ module ev_seq #(
   );
 
   // ENCODE runner
-  logic xf_valid;
-  logic xf_ready;
-  logic xf_forward;
-  ev_pkg::xf_src_e xf_src;
-  ev_pkg::xf_dst_e xf_dst;
-  logic xf_half;
-  logic [SymWidth-1:0] xf_beta;
-  logic [3:0] xf_lg_size;
-  logic [3:0] xf_lg_cols;
-  logic [ColWidth-1:0] xf_col_count;
-  logic tile_write_valid;
-  write_cmd_t tile_write;
+  logic enc_xf_valid;
+  logic enc_xf_forward;
+  ev_pkg::xf_src_e enc_xf_src;
+  ev_pkg::xf_dst_e enc_xf_dst;
+  logic enc_xf_half;
+  logic [SymWidth-1:0] enc_xf_beta;
+  logic [3:0] enc_xf_lg_size;
+  logic [3:0] enc_xf_lg_cols;
+  logic [ColWidth-1:0] enc_xf_col_count;
+  logic enc_write_valid;
+  write_cmd_t enc_write;
+  logic enc_done;
 
   ev_seq_tile #(
       .Cfg(Cfg),
@@ -236,7 +321,7 @@ module ev_seq #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(job_start_o),
-      .run_i(run),
+      .run_i(enc_run),
       .lg_t_i(ctx.lg_t),
       .last_chunk_i(last_chunk),
       .lg_tile_i(lg_tile),
@@ -245,26 +330,274 @@ module ev_seq #(
       .full_i(chunk_full),
       .all_zero_i(chunk_all_zero),
       .take_o(chunk_take),
-      .array_half_o(array_half_o),
-      .xf_valid_o(xf_valid),
-      .xf_ready_i(xf_ready),
-      .xf_forward_o(xf_forward),
-      .xf_src_o(xf_src),
-      .xf_dst_o(xf_dst),
-      .xf_half_o(xf_half),
-      .xf_beta_o(xf_beta),
-      .xf_lg_size_o(xf_lg_size),
-      .xf_lg_cols_o(xf_lg_cols),
-      .xf_col_count_o(xf_col_count),
-      .write_valid_o(tile_write_valid),
+      .array_half_o(enc_half),
+      .xf_valid_o(enc_xf_valid),
+      .xf_ready_i(xf_ready && is_encode),
+      .xf_forward_o(enc_xf_forward),
+      .xf_src_o(enc_xf_src),
+      .xf_dst_o(enc_xf_dst),
+      .xf_half_o(enc_xf_half),
+      .xf_beta_o(enc_xf_beta),
+      .xf_lg_size_o(enc_xf_lg_size),
+      .xf_lg_cols_o(enc_xf_lg_cols),
+      .xf_col_count_o(enc_xf_col_count),
+      .write_valid_o(enc_write_valid),
       .write_ready_i(write_ready_i),
-      .write_o(tile_write),
-      .write_done_valid_i(write_done_valid_i && run),
+      .write_o(enc_write),
+      .write_done_valid_i(write_done_valid_i && enc_run),
       .write_done_tag_i(write_done_i.tag),
-      .done_o(engine_done)
+      .done_o(enc_done)
   );
 
+  // RECOVER runner
+  logic dec_run;
+  logic dec_load_valid;
+  load_cmd_t dec_load;
+  logic dec_write_valid;
+  write_cmd_t dec_write;
+  logic dec_half;
+  logic dec_xf_valid;
+  logic dec_xf_forward;
+  ev_pkg::xf_src_e dec_xf_src;
+  ev_pkg::xf_dst_e dec_xf_dst;
+  logic dec_xf_work_spad;
+  logic [SymWidth-1:0] dec_xf_beta;
+  logic [RowWidth-1:0] dec_xf_row_base;
+  logic dec_xf_mask_first;
+  logic dec_xf_scale;
+  ev_pkg::fix_mode_e dec_xf_fix_mode;
+  logic [ColWidth-1:0] dec_xf_col_count;
+  logic dec_loc_valid;
+  loc_cmd_t dec_loc;
+  logic dec_own_loc;
+  logic dec_own_kes;
+  logic coef_start;
+  logic [ColWidth-1:0] coef_col;
+  logic coef_busy;
+  logic dec_offering;
+  logic dec_busy;
+  logic dec_fail;
+  logic dec_done;
+
+  assign dec_run = run && is_decode;
+
+  ev_seq_dec #(
+      .Cfg(Cfg),
+      .load_cmd_t(load_cmd_t),
+      .write_cmd_t(write_cmd_t),
+      .loc_cmd_t(loc_cmd_t),
+      .kes_cmd_t(kes_cmd_t)
+  ) u_dec (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(job_start_o),
+      .run_i(dec_run),
+      .n_i(ctx.n),
+      .lg_t_i(ctx.lg_t),
+      .lg_n_i(ctx.lg_n),
+      .last_chunk_i(last_chunk),
+      .lg_tile_i(lg_tile),
+      .last_tile_i(last_tile),
+      .last_width_i(last_width),
+      .bad_rows_i(bad_rows_i),
+      .bad_count_i(bad_count_i),
+      .repair_i(ctx.opcode == ev_pkg::OpRepair),
+      .solve_limit_i(solve_limit),
+      .load_valid_o(dec_load_valid),
+      .load_ready_i(load_ready_i),
+      .load_o(dec_load),
+      .load_done_valid_i(load_done_valid_i && is_decode),
+      .load_done_tag_i(load_done_i.tag),
+      .load_error_i(load_done_i.error),
+      .write_valid_o(dec_write_valid),
+      .write_ready_i(write_ready_i),
+      .write_o(dec_write),
+      .write_done_valid_i(write_done_valid_i && dec_run),
+      .write_done_tag_i(write_done_i.tag),
+      .array_half_o(dec_half),
+      .xf_valid_o(dec_xf_valid),
+      .xf_ready_i(xf_ready && is_decode),
+      .xf_forward_o(dec_xf_forward),
+      .xf_src_o(dec_xf_src),
+      .xf_dst_o(dec_xf_dst),
+      .xf_work_spad_o(dec_xf_work_spad),
+      .xf_beta_o(dec_xf_beta),
+      .xf_row_base_o(dec_xf_row_base),
+      .xf_mask_first_o(dec_xf_mask_first),
+      .xf_scale_o(dec_xf_scale),
+      .xf_fix_mode_o(dec_xf_fix_mode),
+      .xf_col_count_o(dec_xf_col_count),
+      .passes_idle_i(passes_idle),
+      .loc_valid_o(dec_loc_valid),
+      .loc_ready_i(loc_cmd_ready_i),
+      .loc_o(dec_loc),
+      .loc_done_valid_i(loc_done_valid_i && is_decode),
+      .loc_fail_i(loc_done_i.fail),
+      .loc_new_roots_i(loc_done_i.new_roots),
+      .own_loc_o(dec_own_loc),
+      .kes_valid_o(kes_cmd_valid_o),
+      .kes_ready_i(kes_cmd_ready_i),
+      .kes_o(kes_cmd_o),
+      .kes_done_valid_i(kes_done_valid_i && is_decode),
+      .kes_fail_i(kes_done_i.fail),
+      .kes_degree_i(kes_done_i.degree),
+      .own_kes_o(dec_own_kes),
+      .coef_start_o(coef_start),
+      .coef_col_o(coef_col),
+      .coef_busy_i(coef_busy),
+      .solves_o(solves),
+      .fix_clear_o(fix_clear_o),
+      .fix_busy_i(fix_busy_i),
+      .fix_fail_i(fix_result_i.fail),
+      .fix_first_col_i(fix_result_i.first_col),
+      .offering_o(dec_offering),
+      .busy_o(dec_busy),
+      .fail_o(dec_fail),
+      .done_o(dec_done)
+  );
+
+  // DELTA runner
+  logic delta_run;
+  logic delta_load_valid;
+  load_cmd_t delta_load;
+  logic delta_write_valid;
+  write_cmd_t delta_write;
+  logic delta_half;
+  logic delta_xf_valid;
+  ev_pkg::xf_dst_e delta_xf_dst;
+  logic [3:0] delta_xf_lg_size;
+  logic [RowWidth-1:0] delta_xf_row_base;
+  logic delta_xf_scale;
+  logic [ColWidth-1:0] delta_xf_col_count;
+  logic delta_loc_valid;
+  loc_cmd_t delta_loc;
+  logic delta_own_loc;
+  logic delta_offering;
+  logic delta_busy;
+  logic delta_done;
+
+  assign delta_run = run && is_delta;
+
+  ev_seq_delta #(
+      .Cfg(Cfg),
+      .load_cmd_t(load_cmd_t),
+      .write_cmd_t(write_cmd_t),
+      .loc_cmd_t(loc_cmd_t)
+  ) u_delta (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(job_start_o),
+      .run_i(delta_run),
+      .n_i(ctx.n),
+      .lg_t_i(ctx.lg_t),
+      .lg_n_i(ctx.lg_n),
+      .delta_index_i(ctx.delta_index),
+      .lg_tile_i(lg_tile),
+      .last_tile_i(last_tile),
+      .last_width_i(last_width),
+      .load_valid_o(delta_load_valid),
+      .load_ready_i(load_ready_i),
+      .load_o(delta_load),
+      .load_done_valid_i(load_done_valid_i && is_delta),
+      .load_done_tag_i(load_done_i.tag),
+      .load_error_i(load_done_i.error),
+      .write_valid_o(delta_write_valid),
+      .write_ready_i(write_ready_i),
+      .write_o(delta_write),
+      .write_done_valid_i(write_done_valid_i && delta_run),
+      .write_done_tag_i(write_done_i.tag),
+      .array_half_o(delta_half),
+      .xf_valid_o(delta_xf_valid),
+      .xf_ready_i(xf_ready && is_delta),
+      .xf_dst_o(delta_xf_dst),
+      .xf_lg_size_o(delta_xf_lg_size),
+      .xf_row_base_o(delta_xf_row_base),
+      .xf_scale_o(delta_xf_scale),
+      .xf_col_count_o(delta_xf_col_count),
+      .passes_idle_i(passes_idle),
+      .loc_valid_o(delta_loc_valid),
+      .loc_ready_i(loc_cmd_ready_i),
+      .loc_o(delta_loc),
+      .loc_done_valid_i(loc_done_valid_i && is_delta),
+      .own_loc_o(delta_own_loc),
+      .offering_o(delta_offering),
+      .busy_o(delta_busy),
+      .done_o(delta_done)
+  );
+
+  // Transform request of the running job
+  logic xf_valid;
+  logic xf_forward;
+  ev_pkg::xf_src_e xf_src;
+  ev_pkg::xf_dst_e xf_dst;
+  logic xf_half;
+  logic [SymWidth-1:0] xf_beta;
+  logic [3:0] xf_lg_size;
+  logic [3:0] xf_lg_cols;
+  logic [ColWidth-1:0] xf_col_count;
+  logic xf_work_spad;
+  logic [RowWidth-1:0] xf_row_base;
+  logic xf_mask_first;
+  logic xf_scale;
+  logic xf_scale_accum;
+  ev_pkg::fix_mode_e xf_fix_mode;
+
+  always_comb begin
+    xf_valid = enc_xf_valid;
+    xf_forward = enc_xf_forward;
+    xf_src = enc_xf_src;
+    xf_dst = enc_xf_dst;
+    xf_half = enc_xf_half;
+    xf_beta = enc_xf_beta;
+    xf_lg_size = enc_xf_lg_size;
+    xf_lg_cols = enc_xf_lg_cols;
+    xf_col_count = enc_xf_col_count;
+    xf_work_spad = (enc_xf_src == ev_pkg::XfSrcSpad);
+    xf_row_base = '0;
+    xf_mask_first = 1'b0;
+    xf_scale = 1'b0;
+    xf_scale_accum = 1'b0;
+    xf_fix_mode = ev_pkg::FixOff;
+    if (is_decode) begin
+      xf_valid = dec_xf_valid;
+      xf_forward = dec_xf_forward;
+      xf_src = dec_xf_src;
+      xf_dst = dec_xf_dst;
+      xf_half = dec_half;
+      xf_beta = dec_xf_beta;
+      xf_lg_size = ctx.lg_t;
+      xf_lg_cols = lg_tile;
+      xf_col_count = dec_xf_col_count;
+      xf_work_spad = dec_xf_work_spad;
+      xf_row_base = dec_xf_row_base;
+      xf_mask_first = dec_xf_mask_first;
+      xf_scale = dec_xf_scale;
+      xf_fix_mode = dec_xf_fix_mode;
+    end else if (is_delta) begin
+      xf_valid = delta_xf_valid;
+      xf_forward = 1'b0;
+      xf_src = ev_pkg::XfSrcSpad;
+      xf_dst = delta_xf_dst;
+      xf_half = delta_half;
+      xf_beta = '0;
+      xf_lg_size = delta_xf_lg_size;
+      xf_lg_cols = lg_tile;
+      xf_col_count = delta_xf_col_count;
+      xf_work_spad = 1'b1;
+      xf_row_base = delta_xf_row_base;
+      xf_scale = delta_xf_scale;
+      xf_scale_accum = delta_xf_scale;
+    end
+  end
+
   // Pass program generator
+  logic seq_pass_valid;
+  logic seq_pass_ready;
+  pass_t seq_pass;
+  logic seq_pass_done_valid;
+  ev_pkg::fix_mode_e seq_fix_mode;
+  logic generator_idle;
+
   ev_seq_pass #(
       .Cfg(Cfg),
       .pass_t(pass_t),
@@ -282,27 +615,141 @@ module ev_seq #(
       .xf_lg_size_i(xf_lg_size),
       .xf_lg_cols_i(xf_lg_cols),
       .xf_col_count_i(xf_col_count),
+      .xf_work_spad_i(xf_work_spad),
+      .xf_row_base_i(xf_row_base),
+      .xf_mask_first_i(xf_mask_first),
+      .xf_scale_i(xf_scale),
+      .xf_scale_accum_i(xf_scale_accum),
+      .xf_fix_mode_i(xf_fix_mode),
       .halt_i(!run),
+      .pass_valid_o(seq_pass_valid),
+      .pass_ready_i(seq_pass_ready),
+      .pass_o(seq_pass),
+      .pass_done_valid_i(seq_pass_done_valid),
+      .pass_done_i(pass_done_i),
+      .fix_mode_o(seq_fix_mode),
+      .idle_o(generator_idle)
+  );
+
+  // Pass and buffer port router
+  ev_pkg::pass_owner_e owner;
+  fix_cfg_t seq_fix_cfg;
+  logic xf_in_flight;
+  logic coef_req_valid;
+  arr_req_t coef_req;
+  logic pbuf_valid;
+  arr_req_t pbuf_req;
+  arr_rsp_t pbuf_rsp;
+
+  always_comb begin
+    if (dec_own_loc || delta_own_loc) owner = ev_pkg::PassOwnerLoc;
+    else if (dec_own_kes) owner = ev_pkg::PassOwnerKes;
+    else owner = ev_pkg::PassOwnerSeq;
+  end
+
+  ev_seq_route #(
+      .arr_req_t(arr_req_t),
+      .arr_rsp_t(arr_rsp_t),
+      .pass_t(pass_t),
+      .pass_done_t(pass_done_t),
+      .fix_cfg_t(fix_cfg_t)
+  ) u_route (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .owner_i(owner),
+      .seq_pass_valid_i(seq_pass_valid),
+      .seq_pass_ready_o(seq_pass_ready),
+      .seq_pass_i(seq_pass),
+      .seq_fix_cfg_i(seq_fix_cfg),
+      .seq_pass_done_valid_o(seq_pass_done_valid),
+      .loc_pass_valid_i(loc_pass_valid_i),
+      .loc_pass_ready_o(loc_pass_ready_o),
+      .loc_pass_i(loc_pass_i),
+      .loc_pass_done_valid_o(loc_pass_done_valid_o),
+      .kes_pass_valid_i(kes_pass_valid_i),
+      .kes_pass_ready_o(kes_pass_ready_o),
+      .kes_pass_i(kes_pass_i),
+      .kes_pass_done_valid_o(kes_pass_done_valid_o),
       .pass_valid_o(pass_valid_o),
       .pass_ready_i(pass_ready_i),
       .pass_o(pass_o),
       .pass_done_valid_i(pass_done_valid_i),
-      .pass_done_i(pass_done_i),
-      .idle_o(passes_idle)
+      .fix_busy_i(fix_busy_i),
+      .fix_cfg_o(fix_cfg_o),
+      .xf_buf_req_valid_i(pbuf_req_valid_i),
+      .xf_buf_req_i(pbuf_req_i),
+      .xf_buf_rsp_o(pbuf_rsp_o),
+      .pbuf_req_valid_o(pbuf_valid),
+      .pbuf_req_o(pbuf_req),
+      .pbuf_rsp_i(pbuf_rsp),
+      .loc_buf_req_valid_o(loc_buf_req_valid_o),
+      .loc_buf_req_o(loc_buf_req_o),
+      .loc_buf_rsp_i(loc_buf_rsp_i),
+      .kes_buf_req_valid_o(kes_buf_req_valid_o),
+      .kes_buf_req_o(kes_buf_req_o),
+      .kes_buf_rsp_i(kes_buf_rsp_i),
+      .coef_req_valid_i(coef_req_valid),
+      .coef_req_i(coef_req),
+      .in_flight_o(xf_in_flight)
   );
+
+  assign loc_pass_done_o = pass_done_i;
+  assign kes_pass_done_o = pass_done_i;
+  assign passes_idle = generator_idle && !xf_in_flight;
+
+  // Parity-buffer column toward ev_kes: Omega of the failing column, T coefficients
+
+  ev_seq_coef #(
+      .Cfg(Cfg),
+      .arr_req_t(arr_req_t),
+      .arr_rsp_t(arr_rsp_t)
+  ) u_coef (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(coef_start),
+      .base_i('0),
+      .count_i((RowWidth + 1)'(1) << ctx.lg_t),
+      .col_i(coef_col),
+      .lg_cols_i(lg_tile),
+      .busy_o(coef_busy),
+      .req_valid_o(coef_req_valid),
+      .req_o(coef_req),
+      .rsp_i(pbuf_rsp),
+      .coef_valid_o(kes_coef_valid_o),
+      .coef_ready_i(kes_coef_ready_i),
+      .coef_o(kes_coef_o),
+      .coef_last_o(kes_coef_last_o)
+  );
+
+  // ev_fix configuration of the offered pass, held by the router with the pass in ev_xform
+  always_comb begin
+    seq_fix_cfg = '0;
+    seq_fix_cfg.mode = seq_fix_mode;
+    if (seq_fix_mode != ev_pkg::FixOff) begin
+      seq_fix_cfg.erasures = bad_count_i;
+      seq_fix_cfg.rows = IndexWidth'(1) << ctx.lg_t;
+      seq_fix_cfg.col_count = dec_xf_col_count;
+    end
+  end
 
   // Status store
   logic status_write_valid;
   write_cmd_t status_write;
 
   ev_seq_status #(
-      .write_cmd_t  (write_cmd_t),
+      .Cfg(Cfg),
+      .write_cmd_t(write_cmd_t),
       .status_beat_t(status_beat_t)
   ) u_status (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(job_start_o),
       .n_i(ctx.n),
+      .lg_t_i(ctx.lg_t),
+      .decode_i(is_decode),
+      .rebuilt_i(rebuilt),
+      .bad_rows_i(bad_rows_i),
+      .located_rows_i(located_rows_i),
       .record_valid_i(record_valid),
       .record_index_i(record_index),
       .record_code_i(record_code),
@@ -323,52 +770,111 @@ module ev_seq #(
   ) u_pbuf (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_valid_i(pbuf_req_valid_i),
-      .req_i(pbuf_req_i),
-      .rsp_o(pbuf_rsp_o),
+      .req_valid_i(pbuf_valid),
+      .req_i(pbuf_req),
+      .rsp_o(pbuf_rsp),
       .count_reads_o(count_pbuf_reads_o)
   );
 
-  // Command ports, each shared by two sources that are never active together
-  assign load_valid_o = pointers_valid || rows_valid;
-  assign load_o = pointers_valid ? pointers : rows;
-  assign write_valid_o = tile_write_valid || status_write_valid;
-  assign write_o = status_write_valid ? status_write : tile_write;
-  assign engine_offering = rows_valid || tile_write_valid;
+  // Command ports, each shared by sources that are never active together
+  logic run_load_valid;
+  load_cmd_t run_load;
+  logic run_write_valid;
+  write_cmd_t run_write;
+
+  always_comb begin
+    run_load_valid = rows_valid;
+    run_load = rows;
+    run_write_valid = enc_write_valid;
+    run_write = enc_write;
+    array_half_o = enc_half;
+    engine_done = enc_done;
+    if (is_decode) begin
+      run_load_valid = dec_load_valid;
+      run_load = dec_load;
+      run_write_valid = dec_write_valid;
+      run_write = dec_write;
+      array_half_o = dec_half;
+      engine_done = dec_done;
+    end else if (is_delta) begin
+      run_load_valid = delta_load_valid;
+      run_load = delta_load;
+      run_write_valid = delta_write_valid;
+      run_write = delta_write;
+      array_half_o = delta_half;
+      engine_done = delta_done;
+    end
+  end
+
+  assign load_valid_o = pointers_valid || run_load_valid;
+  assign load_o = pointers_valid ? pointers : run_load;
+  assign write_valid_o = run_write_valid || status_write_valid;
+  assign write_o = status_write_valid ? status_write : run_write;
+  assign loc_cmd_valid_o = dec_loc_valid || delta_loc_valid;
+  assign loc_cmd_o = is_delta ? delta_loc : dec_loc;
+  assign engine_offering = rows_valid || enc_write_valid || dec_offering || delta_offering;
+  assign engine_fail = dec_fail;
+  assign engine_busy = dec_busy || delta_busy || coef_busy;
   assign job_ctx_o = ctx;
   assign jobs_built_o = JobsBuilt;
 
+  // ev_loc's root count is only compared with zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_roots;
+  assign unused_roots = ^loc_done_i.roots;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Assertions
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pointers_valid && rows_valid))
+  // The gated clock may stop for the whole of a reset, so an attempt that spans a reset
+  // would end at the first edge after it, where nothing of the old state is left to check
+  logic settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) settled_q <= 1'b0;
+    else settled_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pointers_valid && run_load_valid))
   else $error("ev_seq: two load sources at once");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(tile_write_valid && status_write_valid))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(run_write_valid && status_write_valid))
   else $error("ev_seq: two write sources at once");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(dec_loc_valid && delta_loc_valid))
+  else $error("ev_seq: two ev_loc command sources at once");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_valid_o && !load_ready_i |=> load_valid_o && $stable(
+      load_valid_o && !load_ready_i |=> !settled_q || load_valid_o && $stable(
       load_o
   ))
   else $error("ev_seq: load command dropped or changed before it was taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_valid_o && !write_ready_i |=> write_valid_o && $stable(
+      write_valid_o && !write_ready_i |=> !settled_q || write_valid_o && $stable(
       write_o
   ))
   else $error("ev_seq: write command dropped or changed before it was taken");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_valid_o |-> pass_o.half == array_half_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      loc_cmd_valid_o && !loc_cmd_ready_i |=> !settled_q || loc_cmd_valid_o && $stable(
+      loc_cmd_o
+  ))
+  else $error("ev_seq: ev_loc command dropped or changed before it was taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_pass_valid |-> seq_pass.half == array_half_o)
   else $error("ev_seq: pass for the half that the array does not own");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settled_q && $changed(
       array_half_o
-  ) |-> $past(
-      passes_idle
+  ) && $past(
+      is_encode
+  ) && is_encode |-> $past(
+      generator_idle
   ) && !$past(
       chunk_loading
   ))
   else $error("ev_seq: halves swapped under a pass or a load");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      idle_o |-> !load_valid_o && !write_valid_o && !pass_valid_o && !status_valid_o)
+      idle_o |-> !load_valid_o && !write_valid_o && !pass_valid_o && !status_valid_o &&
+      !loc_cmd_valid_o && !kes_cmd_valid_o)
   else $error("ev_seq: command offered with no job");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_stop_o |-> !load_valid_o && !write_valid_o)
+      job_stop_o |-> !load_valid_o && !write_valid_o && !loc_cmd_valid_o)
   else $error("ev_seq: stop while a command is offered");
 `endif
 

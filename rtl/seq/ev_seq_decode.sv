@@ -1,7 +1,7 @@
 // Descriptor validation and job geometry. The first cycle registers the descriptor fields
 // from the dispatch handshake, the second checks every validation rule of the host
-// interface in parallel and derives the geometry that ENCODE walks: k, lg N, the last
-// chunk, the tile width, the last tile and its width. Results hold until the next job.
+// interface in parallel and derives the geometry of the job: lg N, the last chunk, the tile
+// width, the last tile and its width. Results hold until the next job.
 
 module ev_seq_decode #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
@@ -28,7 +28,8 @@ module ev_seq_decode #(
     output logic [IndexWidth-1:0] last_chunk_o,
     output logic [3:0] lg_tile_o,
     output logic [TileWidth-1:0] last_tile_o,
-    output logic [ColWidth-1:0] last_width_o
+    output logic [ColWidth-1:0] last_width_o,
+    output logic [7:0] solve_limit_o
 );
 
   localparam int unsigned LgNLimit = (Cfg.lg_n_max < Cfg.sym_width - 1) ?
@@ -39,6 +40,7 @@ module ev_seq_decode #(
   localparam int unsigned RepairMaxLgT = $clog2(Cfg.kes_max_t);
   localparam int unsigned SymLgBytes = (Cfg.sym_width == 16) ? 1 : 0;
   localparam int unsigned LgPbuf = $clog2(Cfg.pbuf_symbols);
+  localparam int unsigned LgHalf = $clog2(Cfg.half_symbols);
   localparam int unsigned MaxLgTile = 15;
   localparam int unsigned CountWidth = IndexWidth + 1;
   localparam int unsigned PtrAlignBits = 3;
@@ -47,6 +49,7 @@ module ev_seq_decode #(
     logic [7:0] opcode;
     logic [7:0] lg_t;
     logic [7:0] flags;
+    logic [7:0] solve_limit;
     logic reserved_nonzero;
     logic [IndexWidth-1:0] n;
     logic [IndexWidth-1:0] delta_index;
@@ -73,6 +76,7 @@ module ev_seq_decode #(
         fields_q.opcode <= job_i.desc.opcode;
         fields_q.lg_t <= job_i.desc.lg_t;
         fields_q.flags <= job_i.desc.flags;
+        fields_q.solve_limit <= job_i.desc.solve_limit;
         fields_q.reserved_nonzero <= |job_i.desc.reserved;
         fields_q.n <= job_i.desc.n;
         fields_q.delta_index <= job_i.desc.delta_index;
@@ -143,10 +147,26 @@ module ev_seq_decode #(
     end
   end
 
-  // A tile row pitch is at most 2^15 columns, because lg_cols has four bits
+  // A tile row pitch is at most 2^15 columns, because lg_cols has four bits. An ENCODE or
+  // VERIFY tile of T rows fills the parity buffer, a decode tile of N rows fills a half, and
+  // a DELTA tile leaves rows T and T + 1 of a half free for the new and the old data.
+  logic [4:0] lg_encode;
+  logic [4:0] lg_decode;
+  logic [4:0] lg_delta;
+  logic [4:0] delta_rows;
+
   always_comb begin
-    if (5'(lg_t) + 5'(MaxLgTile) < 5'(LgPbuf)) lg_tile = 4'(MaxLgTile);
-    else lg_tile = 4'(LgPbuf) - lg_t;
+    lg_encode  = 5'(LgPbuf) - 5'(lg_t);
+    lg_decode  = 5'(LgHalf) - 5'(lg_n);
+    delta_rows = (lg_t == '0) ? 5'd2 : 5'(lg_t) + 5'd1;
+    lg_delta   = 5'(LgHalf) - delta_rows;
+    if (lg_delta > lg_encode) lg_delta = lg_encode;
+    case (fields_q.opcode)
+      8'(ev_pkg::OpRecover), 8'(ev_pkg::OpRepair):
+      lg_tile = (lg_decode > 5'(MaxLgTile)) ? 4'(MaxLgTile) : 4'(lg_decode);
+      8'(ev_pkg::OpDelta): lg_tile = (lg_delta > 5'(MaxLgTile)) ? 4'(MaxLgTile) : 4'(lg_delta);
+      default: lg_tile = (lg_encode > 5'(MaxLgTile)) ? 4'(MaxLgTile) : 4'(lg_encode);
+    endcase
   end
 
   // Results
@@ -199,10 +219,21 @@ module ev_seq_decode #(
   assign lg_tile_o = lg_tile_q;
   assign last_tile_o = last_tile_q;
   assign last_width_o = last_width_q;
+  assign solve_limit_o = fields_q.solve_limit;
 
   // Assertions
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |=> !job_valid_i)
+  // The gated clock may stop for the whole of a reset, so an attempt that spans a reset
+  // would end at the first edge after it, where nothing of the old state is left to check
+  logic settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) settled_q <= 1'b0;
+    else settled_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid_i |=> !settled_q || !job_valid_i)
   else $error("ev_seq_decode: two jobs in consecutive cycles");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_q && !invalid_q |-> last_width_q != '0)

@@ -1,8 +1,9 @@
 // Job state machine of ev_seq. A job is taken from ev_csr, decoded, started with its
-// pointer list, and run by the ENCODE loader and runner. An abort or the first read or
-// write error stops it: new commands are held back, the offered ones are let through, and
-// one stop pulse cancels what the DMA units still hold. The job ends after the drain and,
-// when the outcome asks for it, the status array.
+// pointer list, and run by the runner of its type. A decode job with more than T erased
+// shards ends as INVALID after the pointer list. An abort, the first read or write error,
+// or a stripe that fails its check stops the job: new commands are held back, the offered
+// ones are let through, and one stop pulse cancels what the DMA units still hold. The job
+// ends after the drain and, when the outcome asks for it, the status array.
 
 module ev_seq_job #(
     parameter type job_end_t = ev_pkg::job_end_t,
@@ -32,6 +33,9 @@ module ev_seq_job #(
     input  logic [    ev_pkg::QueueWidth-1:0] job_queue_i,
     input  logic [ev_pkg::RingIndexWidth-1:0] ring_index_i,
     input  logic [            IndexWidth-1:0] n_i,
+    input  logic [                       3:0] lg_t_i,
+    input  logic                              decode_job_i,
+    input  logic [            IndexWidth-1:0] bad_count_i,
 
     // Job broadcast
     output logic job_start_o,
@@ -50,9 +54,12 @@ module ev_seq_job #(
 
     // ENCODE loader, runner and pass generator
     output logic run_o,
-    input  logic engine_done_i,
-    input  logic engine_offering_i,
-    input  logic passes_idle_i,
+    input logic engine_done_i,
+    input logic engine_offering_i,
+    input logic engine_fail_i,
+    input logic engine_busy_i,
+    input logic [7:0] solves_i,
+    input logic passes_idle_i,
 
     // DMA state
     input logic rdma_idle_i,
@@ -64,6 +71,7 @@ module ev_seq_job #(
     output logic                  [IndexWidth-1:0] record_index_o,
     output ev_pkg::shard_status_e                  record_code_o,
     output logic                                   status_send_o,
+    output logic                                   rebuilt_o,
 
     output logic idle_o
 );
@@ -73,6 +81,7 @@ module ev_seq_job #(
     StDecode,
     StStart,
     StPointers,
+    StCount,
     StRun,
     StStop,
     StDrain,
@@ -94,6 +103,9 @@ module ev_seq_job #(
   logic [IndexWidth-1:0] error_index_q;
   logic data_written_q;
   logic status_write_error_q;
+  logic [1:0] count_wait_q;
+  logic [IndexWidth-1:0] bad_count_q;
+  logic [7:0] solves_q;
 
   // First error or abort of the running job
   logic load_error;
@@ -114,7 +126,7 @@ module ev_seq_job #(
     fail_index = ev_pkg::NoShard;
     fail_shard = 1'b0;
     pointer_error = 1'b0;
-    if (state_q == StPointers || state_q == StRun) begin
+    if (state_q == StPointers || state_q == StCount || state_q == StRun) begin
       if (load_error) begin
         // ev_rdma may report a pointer-list error on the first command after
         // LoadPointers, so the index code counts as well as the state
@@ -122,7 +134,7 @@ module ev_seq_job #(
         fail = 1'b1;
         fail_status = ev_pkg::CplReadError;
         fail_index = pointer_error ? ev_pkg::PtrListError : load_error_index_i;
-        fail_shard = !pointer_error;
+        fail_shard = !pointer_error && (load_error_index_i != ev_pkg::DeltaDataError);
       end else if (write_error) begin
         fail = 1'b1;
         fail_status = ev_pkg::CplWriteError;
@@ -130,6 +142,9 @@ module ev_seq_job #(
         fail_shard = 1'b1;
       end else if (abort) begin
         fail = 1'b1;
+      end else if (engine_fail_i && state_q == StRun) begin
+        fail = 1'b1;
+        fail_status = ev_pkg::CplFailed;
       end
     end
   end
@@ -139,7 +154,14 @@ module ev_seq_job #(
 
   assign status_wanted = status_en_i && !pointer_error_q &&
       (status_q == ev_pkg::CplOk || status_q == ev_pkg::CplReadError ||
-       status_q == ev_pkg::CplWriteError);
+       status_q == ev_pkg::CplWriteError || status_q == ev_pkg::CplFailed ||
+       status_q == ev_pkg::CplMismatch);
+
+  // More than T shards marked erased, counted once the pointer table is written
+  localparam int unsigned CountWait = 3;
+  logic too_many_erased;
+
+  assign too_many_erased = decode_job_i && ({1'b0, bad_count_i} > ((IndexWidth + 1)'(1) << lg_t_i));
 
   // Next state
   always_comb begin
@@ -152,7 +174,11 @@ module ev_seq_job #(
       StStart: state_d = StPointers;
       StPointers: begin
         if (fail) state_d = StStop;
-        else if (load_done_valid_i) state_d = StRun;
+        else if (load_done_valid_i) state_d = StCount;
+      end
+      StCount: begin
+        if (fail) state_d = StStop;
+        else if (count_wait_q == 2'(CountWait)) state_d = too_many_erased ? StDrain : StRun;
       end
       StRun: begin
         if (fail) state_d = StStop;
@@ -160,7 +186,7 @@ module ev_seq_job #(
       end
       StStop: if (!engine_offering_i && !pointers_valid_q) state_d = StDrain;
       StDrain: begin
-        if (!stop_q && passes_idle_i && rdma_idle_i && wdma_idle_i) begin
+        if (!stop_q && passes_idle_i && !engine_busy_i && rdma_idle_i && wdma_idle_i) begin
           state_d = status_wanted ? StStatus : StEnd;
         end
       end
@@ -185,6 +211,9 @@ module ev_seq_job #(
       error_index_q <= ev_pkg::NoShard;
       data_written_q <= 1'b0;
       status_write_error_q <= 1'b0;
+      count_wait_q <= '0;
+      bad_count_q <= '0;
+      solves_q <= '0;
     end else begin
       state_q <= state_d;
       ready_q <= (state_d == StIdle);
@@ -202,6 +231,8 @@ module ev_seq_job #(
       end
       if (state_q == StStatus && write_done_valid_i) status_write_error_q <= write_error_i;
       if (state_q == StDecode && state_d == StEnd) status_q <= ev_pkg::CplInvalid;
+      if (state_q == StCount && state_d == StDrain) status_q <= ev_pkg::CplInvalid;
+      count_wait_q <= (state_q == StCount) ? count_wait_q + 2'd1 : '0;
 
       // Pointer list command
       if (state_d == StPointers && state_q == StStart) pointers_valid_q <= 1'b1;
@@ -219,6 +250,9 @@ module ev_seq_job #(
       if (state_d == StEnd && state_q != StEnd) begin
         end_valid_q <= 1'b1;
         data_written_q <= (state_q != StDecode) && wdma_data_written_i;
+        solves_q <= (state_q != StDecode && status_q != ev_pkg::CplInvalid) ? solves_i : '0;
+        bad_count_q <= (decode_job_i && status_q != ev_pkg::CplInvalid && state_q != StDecode) ?
+            bad_count_i : '0;
       end else if (job_end_ready_i) begin
         end_valid_q <= 1'b0;
       end
@@ -239,6 +273,8 @@ module ev_seq_job #(
     job_end_o.tag = tag_i;
     job_end_o.status = status_q;
     job_end_o.error_index = error_index_q;
+    job_end_o.bad_count = bad_count_q;
+    job_end_o.solves = solves_q;
     job_end_o.data_written = data_written_q;
     job_end_o.status_write_error = status_write_error_q;
   end
@@ -255,37 +291,48 @@ module ev_seq_job #(
   assign record_code_o = (fail_status == ev_pkg::CplReadError) ?
       ev_pkg::ShardReadError : ev_pkg::ShardWriteError;
   assign status_send_o = status_send_q;
+  assign rebuilt_o = (status_q == ev_pkg::CplOk) || (status_q == ev_pkg::CplMismatch);
   assign idle_o = (state_q == StIdle);
 
   // Assertions
 `ifndef SYNTHESIS
+  // The gated clock may stop for the whole of a reset, so an attempt that spans a reset
+  // would end at the first edge after it, where nothing of the old state is left to check
+  logic settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) settled_q <= 1'b0;
+    else settled_q <= 1'b1;
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_end_valid_o && !job_end_ready_i |=> job_end_valid_o && $stable(
+      job_end_valid_o && !job_end_ready_i |=> !settled_q || job_end_valid_o && $stable(
       job_end_o
   ))
   else $error("ev_seq_job: job end dropped or changed before it was taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pointers_valid_o && !pointers_ready_i |=> pointers_valid_o && $stable(
+      pointers_valid_o && !pointers_ready_i |=> !settled_q || pointers_valid_o && $stable(
       pointers_o
   ))
   else $error("ev_seq_job: pointer-list command dropped or changed before it was taken");
-  // ev_rdma also counts descriptor fetches, which may run at any time, so only the
-  // drain itself can check it
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_end_valid_o |-> passes_idle_i && wdma_idle_i)
-  else $error("ev_seq_job: job end with work outstanding");
+  // ev_rdma also counts descriptor fetches, and ev_wdma the previous job's completion
+  // record, which may be in flight at any time, so only the drain itself can check them
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_end_valid_o |-> passes_idle_i)
+  else $error("ev_seq_job: job end with a pass outstanding");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StDrain && state_d != StDrain |-> rdma_idle_i && wdma_idle_i && passes_idle_i)
   else $error("ev_seq_job: drain left with work outstanding");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_start_o |=> !job_start_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_start_o |=> !settled_q || !job_start_o)
   else $error("ev_seq_job: job start longer than one cycle");
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_stop_o |-> !engine_offering_i)
   else $error("ev_seq_job: stop while a command is offered");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_done_valid_i |-> !(state_q inside {StIdle, StDecode, StStart, StEnd}))
+      load_done_valid_i |-> !(state_q inside {StIdle, StDecode, StStart, StCount, StEnd}))
   else $error("ev_seq_job: load done outside a started job");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_done_valid_i |-> !(state_q inside {StIdle, StDecode, StStart, StPointers, StEnd}))
+      write_done_valid_i |-> !(state_q inside {StIdle, StDecode, StStart, StPointers, StCount,
+                                               StEnd}))
   else $error("ev_seq_job: write done without a write command");
 `endif
 

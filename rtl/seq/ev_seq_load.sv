@@ -147,8 +147,17 @@ module ev_seq_load #(
 
   // Assertions
 `ifndef SYNTHESIS
+  // The gated clock may stop for the whole of a reset, so an attempt that spans a reset
+  // would end at the first edge after it, where nothing of the old state is left to check
+  logic settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) settled_q <= 1'b0;
+    else settled_q <= 1'b1;
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load_valid_o && !load_ready_i |=> load_valid_o && $stable(
+      load_valid_o && !load_ready_i |=> !settled_q || load_valid_o && $stable(
       load_o
   ))
   else $error("ev_seq_load: load dropped or changed before it was taken");
@@ -156,7 +165,7 @@ module ev_seq_load #(
       load_valid_o |-> load_o.half != array_half_i)
   else $error("ev_seq_load: load into the half that the array owns");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (slot_q == SlotLoading) || load_valid_q |=> $stable(
+      (slot_q == SlotLoading) || load_valid_q |=> !settled_q || $stable(
       array_half_i
   ))
   else $error("ev_seq_load: halves swapped under a load");

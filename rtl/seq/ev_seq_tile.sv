@@ -237,18 +237,27 @@ module ev_seq_tile #(
 
   // Assertions
 `ifndef SYNTHESIS
+  // The gated clock may stop for the whole of a reset, so an attempt that spans a reset
+  // would end at the first edge after it, where nothing of the old state is left to check
+  logic settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) settled_q <= 1'b0;
+    else settled_q <= 1'b1;
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write_valid_o && !write_ready_i && !start_i |=> write_valid_o && $stable(
+      write_valid_o && !write_ready_i && !start_i |=> !settled_q || write_valid_o && $stable(
       write_o
   ))
   else $error("ev_seq_tile: write command dropped or changed before it was taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      xf_valid_o && !xf_ready_i && !start_i |=> xf_valid_o &&
+      xf_valid_o && !xf_ready_i && !start_i |=> !settled_q || xf_valid_o &&
       $stable(
       {xf_forward_o, xf_src_o, xf_dst_o, xf_half_o, xf_beta_o, xf_col_count_o}
   ))
   else $error("ev_seq_tile: transform request dropped or changed before it was taken");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settled_q && $changed(
       array_half_q
   ) |-> $past(
       xf_ready_i

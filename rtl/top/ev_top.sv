@@ -1,7 +1,7 @@
-// Eaves-RS top level: reset synchronizer, one clock gate per datapath unit, the units, and
-// the merge of ev_rdma's read channels and ev_wdma's write channels into one AXI4 manager.
-// Until the power control is built, every clock enable is tied high and the Q-channel
-// denies every quiesce request.
+// Eaves-RS top level: reset synchronizer, one clock gate per datapath unit under the power
+// control, the units, and the merge of ev_rdma's read channels and ev_wdma's write channels
+// into one AXI4 manager. ev_fix sits on ev_xform's scratchpad request path, so ev_xform sees
+// the scratchpad FixLatency cycles further away than ev_spad's own latencies.
 
 `include "ev_typedef.svh"
 
@@ -33,6 +33,7 @@ module ev_top #(
   `EV_TYPEDEF_ALL(Cfg)
 
   localparam int unsigned Rows = 1 << Cfg.lg_n_max;
+  localparam int unsigned FixLatency = 3;
 
   // Reset. The port gating below and the assertions read the synchronized reset as data.
   /* verilator lint_off SYNCASYNCNET */
@@ -45,21 +46,12 @@ module ev_top #(
       .rst_no(rst_n)
   );
 
-  // Clock gates of the datapath units, enables held high until the power control exists
-  typedef enum int unsigned {
-    GateRdma,
-    GateWdma,
-    GateSpad,
-    GateTwid,
-    GateXform,
-    GateSeq,
-    Gates
-  } gate_e;
+  // Clock gates of the datapath units, enables from ev_pwr
+  localparam int unsigned Gates = ev_pkg::NumGates;
 
   logic [Gates-1:0] gate_en;
   logic [Gates-1:0] gate_clk;
-
-  assign gate_en = '1;
+  logic [Gates-1:0] unit_active;
 
   for (genvar gate = 0; gate < Gates; gate++) begin : g_gate
     ev_clock_gate u_clock_gate (
@@ -94,14 +86,14 @@ module ev_top #(
   logic cpl_rsp_valid;
   logic cpl_rsp_ready;
 
-  // Outputs kept for the power control, which is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Power control
   logic csr_runnable;
   logic csr_busy;
   logic csr_axil_pending;
+  logic csr_hold;
+  logic csr_irq_flush;
   logic xform_busy;
   logic seq_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   axil_rsp_t csr_axil_rsp;
 
@@ -134,8 +126,8 @@ module ev_top #(
       .cpl_rsp_i(cpl_rsp),
       .cpl_rsp_valid_i(cpl_rsp_valid),
       .cpl_rsp_ready_o(cpl_rsp_ready),
-      .hold_i(1'b0),
-      .irq_flush_i(1'b0),
+      .hold_i(csr_hold),
+      .irq_flush_i(csr_irq_flush),
       .runnable_o(csr_runnable),
       .busy_o(csr_busy),
       .axil_pending_o(csr_axil_pending),
@@ -179,6 +171,56 @@ module ev_top #(
 
   logic array_half;
 
+  // ev_seq, ev_loc, ev_kes and ev_fix
+  logic loc_pass_valid;
+  logic loc_pass_ready;
+  pass_t loc_pass;
+  logic loc_pass_done_valid;
+  pass_done_t loc_pass_done;
+  logic kes_pass_valid;
+  logic kes_pass_ready;
+  pass_t kes_pass;
+  logic kes_pass_done_valid;
+  pass_done_t kes_pass_done;
+  logic loc_buf_req_valid;
+  arr_req_t loc_buf_req;
+  arr_rsp_t loc_buf_rsp;
+  logic kes_buf_req_valid;
+  arr_req_t kes_buf_req;
+  arr_rsp_t kes_buf_rsp;
+  logic loc_cmd_valid;
+  logic loc_cmd_ready;
+  loc_cmd_t loc_cmd;
+  logic loc_done_valid;
+  loc_done_t loc_done;
+  logic kes_cmd_valid;
+  logic kes_cmd_ready;
+  kes_cmd_t kes_cmd;
+  logic kes_done_valid;
+  kes_done_t kes_done;
+  logic kes_coef_valid;
+  logic kes_coef_ready;
+  sym_t kes_coef;
+  logic kes_coef_last;
+  logic loc_coef_valid;
+  logic loc_coef_ready;
+  sym_t loc_coef;
+  logic loc_coef_last;
+  fix_cfg_t fix_cfg;
+  logic fix_clear;
+  fix_result_t fix_result;
+  logic fix_busy;
+  logic loc_busy;
+  logic kes_busy;
+
+  // Bad set from ev_rdma, marks from ev_loc
+  logic [Rows-1:0] bad_rows;
+  logic [ev_pkg::ShardIndexWidth-1:0] bad_count;
+  logic [Rows-1:0] located_rows;
+  logic mark_valid;
+  logic mark_ready;
+  row_t mark_row;
+
   // Read by the testbench for the reads-per-butterfly figure
   /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] count_pbuf_reads;
@@ -196,9 +238,15 @@ module ev_top #(
       .load_done_t(load_done_t),
       .write_cmd_t(write_cmd_t),
       .write_done_t(write_done_t),
-      .status_beat_t(status_beat_t)
+      .status_beat_t(status_beat_t),
+      .loc_cmd_t(loc_cmd_t),
+      .loc_done_t(loc_done_t),
+      .kes_cmd_t(kes_cmd_t),
+      .kes_done_t(kes_done_t),
+      .fix_cfg_t(fix_cfg_t),
+      .fix_result_t(fix_result_t)
   ) u_seq (
-      .clk_i(gate_clk[GateSeq]),
+      .clk_i(gate_clk[ev_pkg::GateSeq]),
       .rst_ni(rst_n),
       .job_valid_i(job_valid),
       .job_ready_o(job_ready),
@@ -237,7 +285,44 @@ module ev_top #(
       .pbuf_rsp_o(pbuf_rsp),
       .count_pbuf_reads_o(count_pbuf_reads),
       .jobs_built_o(jobs_built),
-      .idle_o(seq_idle)
+      .idle_o(seq_idle),
+      .loc_pass_valid_i(loc_pass_valid),
+      .loc_pass_ready_o(loc_pass_ready),
+      .loc_pass_i(loc_pass),
+      .loc_pass_done_valid_o(loc_pass_done_valid),
+      .loc_pass_done_o(loc_pass_done),
+      .kes_pass_valid_i(kes_pass_valid),
+      .kes_pass_ready_o(kes_pass_ready),
+      .kes_pass_i(kes_pass),
+      .kes_pass_done_valid_o(kes_pass_done_valid),
+      .kes_pass_done_o(kes_pass_done),
+      .loc_buf_req_valid_o(loc_buf_req_valid),
+      .loc_buf_req_o(loc_buf_req),
+      .loc_buf_rsp_i(loc_buf_rsp),
+      .kes_buf_req_valid_o(kes_buf_req_valid),
+      .kes_buf_req_o(kes_buf_req),
+      .kes_buf_rsp_i(kes_buf_rsp),
+      .loc_cmd_valid_o(loc_cmd_valid),
+      .loc_cmd_ready_i(loc_cmd_ready),
+      .loc_cmd_o(loc_cmd),
+      .loc_done_valid_i(loc_done_valid),
+      .loc_done_i(loc_done),
+      .kes_cmd_valid_o(kes_cmd_valid),
+      .kes_cmd_ready_i(kes_cmd_ready),
+      .kes_cmd_o(kes_cmd),
+      .kes_done_valid_i(kes_done_valid),
+      .kes_done_i(kes_done),
+      .kes_coef_valid_o(kes_coef_valid),
+      .kes_coef_ready_i(kes_coef_ready),
+      .kes_coef_o(kes_coef),
+      .kes_coef_last_o(kes_coef_last),
+      .fix_cfg_o(fix_cfg),
+      .fix_clear_o(fix_clear),
+      .fix_result_i(fix_result),
+      .fix_busy_i(fix_busy),
+      .bad_rows_i(bad_rows),
+      .bad_count_i(bad_count),
+      .located_rows_i(located_rows)
   );
 
   // ev_rdma. Each DMA unit drives a full request struct and only its own channels of it.
@@ -254,11 +339,6 @@ module ev_top #(
   logic ptr_rsp_valid;
   ev_pkg::ptr_lookup_rsp_t ptr_rsp;
 
-  // Erasure marks for RECOVER and REPAIR, which are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [Rows-1:0] erased_rows;
-  logic [ev_pkg::ShardIndexWidth-1:0] erased_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   ev_rdma #(
       .Cfg(Cfg),
@@ -268,7 +348,7 @@ module ev_top #(
       .load_done_t(load_done_t),
       .spad_wr_t(spad_wr_t)
   ) u_rdma (
-      .clk_i(gate_clk[GateRdma]),
+      .clk_i(gate_clk[ev_pkg::GateRdma]),
       .rst_ni(rst_n),
       .m_axi_req_o(rdma_axi_req),
       .m_axi_rsp_i(m_axi_rsp_i),
@@ -294,8 +374,12 @@ module ev_top #(
       .ptr_req_i(ptr_req),
       .ptr_rsp_valid_o(ptr_rsp_valid),
       .ptr_rsp_o(ptr_rsp),
-      .erased_rows_o(erased_rows),
-      .erased_count_o(erased_count),
+      .mark_valid_i(mark_valid),
+      .mark_ready_o(mark_ready),
+      .mark_row_i(mark_row),
+      .bad_rows_o(bad_rows),
+      .bad_count_o(bad_count),
+      .located_rows_o(located_rows),
       .idle_o(rdma_idle)
   );
 
@@ -321,7 +405,7 @@ module ev_top #(
       .spad_rd_rsp_t(spad_rd_rsp_t),
       .status_beat_t(status_beat_t)
   ) u_wdma (
-      .clk_i(gate_clk[GateWdma]),
+      .clk_i(gate_clk[ev_pkg::GateWdma]),
       .rst_ni(rst_n),
       .m_axi_req_o(wdma_axi_req),
       .m_axi_rsp_i(m_axi_rsp_i),
@@ -360,7 +444,9 @@ module ev_top #(
       .idle_o(wdma_idle)
   );
 
-  // ev_spad
+  // ev_spad, its array port behind ev_fix
+  logic xf_spad_req_valid;
+  arr_req_t xf_spad_req;
   logic spad_req_valid;
   arr_req_t spad_req;
   arr_rsp_t spad_rsp;
@@ -373,7 +459,7 @@ module ev_top #(
       .spad_rd_req_t(spad_rd_req_t),
       .spad_rd_rsp_t(spad_rd_rsp_t)
   ) u_spad (
-      .clk_i(gate_clk[GateSpad]),
+      .clk_i(gate_clk[ev_pkg::GateSpad]),
       .rst_ni(rst_n),
       .array_half_i(array_half),
       .arr_req_valid_i(spad_req_valid),
@@ -402,21 +488,24 @@ module ev_top #(
       .twid_req_t(twid_req_t),
       .twid_rsp_t(twid_rsp_t)
   ) u_twid (
-      .clk_i(gate_clk[GateTwid]),
+      .clk_i(gate_clk[ev_pkg::GateTwid]),
       .rst_ni(rst_n),
       .twid_req_valid_i(twid_req_valid),
       .twid_req_i(twid_req),
       .twid_rsp_o(twid_rsp)
   );
 
-  // ev_xform. The scale port and the bad-row map belong to the decode jobs, not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // ev_xform, with the scale port served by ev_loc
   logic scale_req_valid;
-  logic [ev_pkg::AccessSlots-1:0][Cfg.lg_n_max-1:0] scale_req_row;
-  /* verilator lint_on UNUSEDSIGNAL */
+  row_t [ev_pkg::AccessSlots-1:0] scale_req_row;
+  sym_t [ev_pkg::AccessSlots-1:0] scale_factor;
 
   ev_xform #(
       .Cfg(Cfg),
+      .SpadReadLatency(ev_pkg::SpadReadLatency + FixLatency),
+      .SpadWriteLatency(ev_pkg::SpadWriteLatency + FixLatency),
+      .BufReadLatency(ev_pkg::SpadReadLatency),
+      .BufWriteLatency(ev_pkg::SpadWriteLatency),
       .arr_req_t(arr_req_t),
       .arr_rsp_t(arr_rsp_t),
       .row_beat_t(row_beat_t),
@@ -425,15 +514,15 @@ module ev_top #(
       .pass_t(pass_t),
       .pass_done_t(pass_done_t)
   ) u_xform (
-      .clk_i(gate_clk[GateXform]),
+      .clk_i(gate_clk[ev_pkg::GateXform]),
       .rst_ni(rst_n),
       .pass_valid_i(pass_valid),
       .pass_ready_o(pass_ready),
       .pass_i(pass),
       .pass_done_valid_o(pass_done_valid),
       .pass_done_o(pass_done),
-      .spad_req_valid_o(spad_req_valid),
-      .spad_req_o(spad_req),
+      .spad_req_valid_o(xf_spad_req_valid),
+      .spad_req_o(xf_spad_req),
       .spad_rsp_i(spad_rsp),
       .pbuf_req_valid_o(pbuf_req_valid),
       .pbuf_req_o(pbuf_req),
@@ -443,12 +532,165 @@ module ev_top #(
       .twid_rsp_i(twid_rsp),
       .scale_req_valid_o(scale_req_valid),
       .scale_req_row_o(scale_req_row),
-      .scale_factor_i('0),
+      .scale_factor_i(scale_factor),
       .beat_valid_o(beat_valid),
       .beat_ready_i(beat_ready),
       .beat_o(beat),
-      .bad_rows_i('0),
+      .bad_rows_i(bad_rows),
       .busy_o(xform_busy)
+  );
+
+  // ev_fix
+  logic forney_req_valid;
+  row_t [ev_pkg::AccessSlots-1:0] forney_req_row;
+  sym_t [ev_pkg::AccessSlots-1:0] forney_factor;
+
+  ev_fix #(
+      .Cfg(Cfg),
+      .arr_req_t(arr_req_t),
+      .arr_rsp_t(arr_rsp_t),
+      .fix_cfg_t(fix_cfg_t),
+      .fix_result_t(fix_result_t)
+  ) u_fix (
+      .clk_i(gate_clk[ev_pkg::GateFix]),
+      .rst_ni(rst_n),
+      .cfg_i(fix_cfg),
+      .clear_i(fix_clear),
+      .xf_req_valid_i(xf_spad_req_valid),
+      .xf_req_i(xf_spad_req),
+      .spad_req_valid_o(spad_req_valid),
+      .spad_req_o(spad_req),
+      .buf_req_valid_i(pbuf_req_valid),
+      .buf_req_i(pbuf_req),
+      .forney_req_valid_o(forney_req_valid),
+      .forney_req_row_o(forney_req_row),
+      .forney_factor_i(forney_factor),
+      .bad_rows_i(bad_rows),
+      .result_o(fix_result),
+      .busy_o(fix_busy)
+  );
+
+  // ev_loc
+  ev_loc #(
+      .Cfg(Cfg),
+      .arr_req_t(arr_req_t),
+      .arr_rsp_t(arr_rsp_t),
+      .pass_t(pass_t),
+      .pass_done_t(pass_done_t),
+      .loc_cmd_t(loc_cmd_t),
+      .loc_done_t(loc_done_t)
+  ) u_loc (
+      .clk_i(gate_clk[ev_pkg::GateLoc]),
+      .rst_ni(rst_n),
+      .cmd_valid_i(loc_cmd_valid),
+      .cmd_ready_o(loc_cmd_ready),
+      .cmd_i(loc_cmd),
+      .done_valid_o(loc_done_valid),
+      .done_o(loc_done),
+      .bad_rows_i(bad_rows),
+      .bad_count_i(bad_count),
+      .pass_valid_o(loc_pass_valid),
+      .pass_ready_i(loc_pass_ready),
+      .pass_o(loc_pass),
+      .pass_done_valid_i(loc_pass_done_valid),
+      .pass_done_i(loc_pass_done),
+      .buf_req_valid_i(loc_buf_req_valid),
+      .buf_req_i(loc_buf_req),
+      .buf_rsp_o(loc_buf_rsp),
+      .scale_req_valid_i(scale_req_valid),
+      .scale_req_row_i(scale_req_row),
+      .scale_factor_o(scale_factor),
+      .forney_req_valid_i(forney_req_valid),
+      .forney_req_row_i(forney_req_row),
+      .forney_factor_o(forney_factor),
+      .kes_coef_valid_i(loc_coef_valid),
+      .kes_coef_ready_o(loc_coef_ready),
+      .kes_coef_i(loc_coef),
+      .kes_coef_last_i(loc_coef_last),
+      .mark_valid_o(mark_valid),
+      .mark_ready_i(mark_ready),
+      .mark_row_o(mark_row),
+      .busy_o(loc_busy)
+  );
+
+  // ev_kes
+  ev_kes #(
+      .Cfg(Cfg),
+      .arr_req_t(arr_req_t),
+      .arr_rsp_t(arr_rsp_t),
+      .pass_t(pass_t),
+      .pass_done_t(pass_done_t),
+      .kes_cmd_t(kes_cmd_t),
+      .kes_done_t(kes_done_t)
+  ) u_kes (
+      .clk_i(gate_clk[ev_pkg::GateKes]),
+      .rst_ni(rst_n),
+      .cmd_valid_i(kes_cmd_valid),
+      .cmd_ready_o(kes_cmd_ready),
+      .cmd_i(kes_cmd),
+      .coef_valid_i(kes_coef_valid),
+      .coef_ready_o(kes_coef_ready),
+      .coef_i(kes_coef),
+      .coef_last_i(kes_coef_last),
+      .done_valid_o(kes_done_valid),
+      .done_o(kes_done),
+      .pass_valid_o(kes_pass_valid),
+      .pass_ready_i(kes_pass_ready),
+      .pass_o(kes_pass),
+      .pass_done_valid_i(kes_pass_done_valid),
+      .pass_done_i(kes_pass_done),
+      .buf_req_valid_i(kes_buf_req_valid),
+      .buf_req_i(kes_buf_req),
+      .buf_rsp_o(kes_buf_rsp),
+      .loc_coef_valid_o(loc_coef_valid),
+      .loc_coef_ready_i(loc_coef_ready),
+      .loc_coef_o(loc_coef),
+      .loc_coef_last_o(loc_coef_last),
+      .busy_o(kes_busy)
+  );
+
+  // Activity of each gated unit: its own busy state or a valid toward it, in the same cycle
+  always_comb begin
+    unit_active = '0;
+    unit_active[ev_pkg::GateRdma] = !rdma_idle || fetch_req_valid || load_valid ||
+        ptr_req_valid || mark_valid || m_axi_rsp_i.r_valid || job_start || job_stop;
+    unit_active[ev_pkg::GateWdma] = !wdma_idle || write_valid || beat_valid || status_valid ||
+        cpl_req_valid || spad_rd_rsp_valid || ptr_rsp_valid || m_axi_rsp_i.b_valid ||
+        job_start || job_stop;
+    // ev_spad pops its read-data FIFO on ev_wdma's ready, so it must run while the FIFO
+    // holds data, however long ev_wdma stalls
+    unit_active[ev_pkg::GateSpad] = spad_req_valid || spad_wr_valid || spad_rd_req_valid ||
+        spad_rd_rsp_valid;
+    unit_active[ev_pkg::GateTwid] = twid_req_valid;
+    unit_active[ev_pkg::GateXform] = xform_busy || pass_valid;
+    unit_active[ev_pkg::GateSeq] = !seq_idle || job_valid || job_abort || load_done_valid ||
+        write_done_valid || pass_done_valid || loc_done_valid || kes_done_valid ||
+        loc_pass_valid || kes_pass_valid || pbuf_req_valid;
+    unit_active[ev_pkg::GateLoc] = loc_busy || loc_cmd_valid || loc_coef_valid ||
+        scale_req_valid || forney_req_valid || loc_buf_req_valid;
+    unit_active[ev_pkg::GateKes] = kes_busy || kes_cmd_valid || kes_coef_valid || kes_buf_req_valid;
+    unit_active[ev_pkg::GateFix] = fix_busy || xf_spad_req_valid || pbuf_req_valid || fix_clear;
+  end
+
+  ev_pwr #(
+      .Cfg(Cfg)
+  ) u_pwr (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .unit_active_i(unit_active),
+      .csr_runnable_i(csr_runnable),
+      .csr_busy_i(csr_busy),
+      .csr_axil_pending_i(csr_axil_pending),
+      .axil_awvalid_i(s_axil_req_i.aw_valid),
+      .axil_arvalid_i(s_axil_req_i.ar_valid),
+      .axi_outstanding_i(!rdma_idle || !wdma_idle),
+      .gate_en_o(gate_en),
+      .csr_hold_o(csr_hold),
+      .csr_irq_flush_o(csr_irq_flush),
+      .qreqn_i(qreqn_i),
+      .qacceptn_o(qacceptn_o),
+      .qdeny_o(qdeny_o),
+      .qactive_o(qactive_o)
   );
 
   // AXI4 manager: reads from ev_rdma, writes from ev_wdma. Every VALID and READY is held low
@@ -474,28 +716,6 @@ module ev_top #(
     s_axil_rsp_o.ar_ready = csr_axil_rsp.ar_ready && rst_n;
     s_axil_rsp_o.r_valid = csr_axil_rsp.r_valid && rst_n;
   end
-
-  // Q-channel without the power control: a request is always denied. Leaving reset with
-  // qreqn_i low keeps the stopped state until it rises, as the protocol asks.
-  logic qacceptn_q;
-  logic qdeny_q;
-  logic qactive_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      qacceptn_q <= 1'b0;
-      qdeny_q <= 1'b0;
-      qactive_q <= 1'b0;
-    end else begin
-      qacceptn_q <= qacceptn_q || qreqn_i;
-      qdeny_q <= qacceptn_q && !qreqn_i;
-      qactive_q <= 1'b1;
-    end
-  end
-
-  assign qacceptn_o = qacceptn_q;
-  assign qdeny_o = qdeny_q;
-  assign qactive_o = qactive_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -526,10 +746,6 @@ module ev_top #(
       s_axil_rsp_o.r
   ))
   else $error("ev_top: AXI4-Lite R dropped or changed before it was taken");
-  assert property (@(posedge clk_i) disable iff (!rst_n) qacceptn_q |=> qacceptn_q)
-  else $error("ev_top: quiesce accepted while the power control is absent");
-  assert property (@(posedge clk_i) disable iff (!rst_n) qdeny_q |-> qacceptn_q)
-  else $error("ev_top: deny outside the run state");
 `endif
 
 endmodule

@@ -50,7 +50,9 @@ module ev_seq_lint_top #(
     output logic [1023:0] pbuf_rsp_bits_o,
     output logic [31:0] count_pbuf_reads_o,
     output logic [5:1] jobs_built_o,
-    output logic idle_o
+    output logic idle_o,
+    input logic [16383:0] decode_bits_i,
+    output logic [8191:0] decode_bits_o
 );
 
   `EV_TYPEDEF_ALL(Cfg)
@@ -75,6 +77,73 @@ module ev_seq_lint_top #(
   assign pbuf_req = arr_req_t'(pbuf_req_bits_i[$bits(arr_req_t)-1:0]);
   assign pbuf_rsp_bits_o = $bits(pbuf_rsp_bits_o)'(pbuf_rsp);
 
+  localparam int unsigned Rows = 1 << Cfg.lg_n_max;
+
+  // Decode-job ports, packed onto two generic buses
+  pass_t loc_pass;
+  pass_t kes_pass;
+  arr_rsp_t loc_buf_rsp;
+  arr_rsp_t kes_buf_rsp;
+  loc_done_t loc_done;
+  kes_done_t kes_done;
+  fix_result_t fix_result;
+  logic [Rows-1:0] bad_rows;
+  logic [Rows-1:0] located_rows;
+  logic [15:0] bad_count;
+  logic loc_pass_ready;
+  logic loc_pass_done_valid;
+  pass_done_t loc_pass_done;
+  logic kes_pass_ready;
+  logic kes_pass_done_valid;
+  pass_done_t kes_pass_done;
+  logic loc_buf_req_valid;
+  arr_req_t loc_buf_req;
+  logic kes_buf_req_valid;
+  arr_req_t kes_buf_req;
+  logic loc_cmd_valid;
+  loc_cmd_t loc_cmd;
+  logic kes_cmd_valid;
+  kes_cmd_t kes_cmd;
+  logic kes_coef_valid;
+  sym_t kes_coef;
+  logic kes_coef_last;
+  fix_cfg_t fix_cfg;
+  logic fix_clear;
+
+  assign loc_pass = pass_t'(decode_bits_i[255:0]);
+  assign kes_pass = pass_t'(decode_bits_i[511:256]);
+  assign loc_buf_rsp = arr_rsp_t'(decode_bits_i[1535:512]);
+  assign kes_buf_rsp = arr_rsp_t'(decode_bits_i[2559:1536]);
+  assign loc_done = loc_done_t'(decode_bits_i[2623:2560]);
+  assign kes_done = kes_done_t'(decode_bits_i[2687:2624]);
+  assign fix_result = fix_result_t'(decode_bits_i[2751:2688]);
+  assign bad_count = decode_bits_i[2767:2752];
+  assign bad_rows = decode_bits_i[2768+:Rows];
+  assign located_rows = decode_bits_i[2768+Rows+:Rows];
+  assign decode_bits_o = $bits(
+          decode_bits_o
+      )'({
+        loc_pass_ready,
+        loc_pass_done_valid,
+        loc_pass_done,
+        kes_pass_ready,
+        kes_pass_done_valid,
+        kes_pass_done,
+        loc_buf_req_valid,
+        loc_buf_req,
+        kes_buf_req_valid,
+        kes_buf_req,
+        loc_cmd_valid,
+        loc_cmd,
+        kes_cmd_valid,
+        kes_cmd,
+        kes_coef_valid,
+        kes_coef,
+        kes_coef_last,
+        fix_cfg,
+        fix_clear
+      });
+
   ev_seq #(
       .Cfg(Cfg),
       .arr_req_t(arr_req_t),
@@ -85,7 +154,13 @@ module ev_seq_lint_top #(
       .load_done_t(load_done_t),
       .write_cmd_t(write_cmd_t),
       .write_done_t(write_done_t),
-      .status_beat_t(status_beat_t)
+      .status_beat_t(status_beat_t),
+      .loc_cmd_t(loc_cmd_t),
+      .loc_done_t(loc_done_t),
+      .kes_cmd_t(kes_cmd_t),
+      .kes_done_t(kes_done_t),
+      .fix_cfg_t(fix_cfg_t),
+      .fix_result_t(fix_result_t)
   ) u_seq (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -126,7 +201,44 @@ module ev_seq_lint_top #(
       .pbuf_rsp_o(pbuf_rsp),
       .count_pbuf_reads_o(count_pbuf_reads_o),
       .jobs_built_o(jobs_built_o),
-      .idle_o(idle_o)
+      .idle_o(idle_o),
+      .loc_pass_valid_i(decode_bits_i[16000]),
+      .loc_pass_ready_o(loc_pass_ready),
+      .loc_pass_i(loc_pass),
+      .loc_pass_done_valid_o(loc_pass_done_valid),
+      .loc_pass_done_o(loc_pass_done),
+      .kes_pass_valid_i(decode_bits_i[16001]),
+      .kes_pass_ready_o(kes_pass_ready),
+      .kes_pass_i(kes_pass),
+      .kes_pass_done_valid_o(kes_pass_done_valid),
+      .kes_pass_done_o(kes_pass_done),
+      .loc_buf_req_valid_o(loc_buf_req_valid),
+      .loc_buf_req_o(loc_buf_req),
+      .loc_buf_rsp_i(loc_buf_rsp),
+      .kes_buf_req_valid_o(kes_buf_req_valid),
+      .kes_buf_req_o(kes_buf_req),
+      .kes_buf_rsp_i(kes_buf_rsp),
+      .loc_cmd_valid_o(loc_cmd_valid),
+      .loc_cmd_ready_i(decode_bits_i[16002]),
+      .loc_cmd_o(loc_cmd),
+      .loc_done_valid_i(decode_bits_i[16003]),
+      .loc_done_i(loc_done),
+      .kes_cmd_valid_o(kes_cmd_valid),
+      .kes_cmd_ready_i(decode_bits_i[16004]),
+      .kes_cmd_o(kes_cmd),
+      .kes_done_valid_i(decode_bits_i[16005]),
+      .kes_done_i(kes_done),
+      .kes_coef_valid_o(kes_coef_valid),
+      .kes_coef_ready_i(decode_bits_i[16006]),
+      .kes_coef_o(kes_coef),
+      .kes_coef_last_o(kes_coef_last),
+      .fix_cfg_o(fix_cfg),
+      .fix_clear_o(fix_clear),
+      .fix_result_i(fix_result),
+      .fix_busy_i(decode_bits_i[16007]),
+      .bad_rows_i(bad_rows),
+      .bad_count_i(bad_count),
+      .located_rows_i(located_rows)
   );
 
 endmodule

@@ -63,6 +63,30 @@ module ev_seq_tb;
   logic [5:1] jobs_built;
   logic idle;
 
+  // ev_loc, ev_kes and ev_fix side: no ENCODE test reaches them
+  localparam int unsigned Rows = 1 << Cfg.lg_n_max;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic loc_pass_ready;
+  logic loc_pass_done_valid;
+  pass_done_t loc_pass_done;
+  logic kes_pass_ready;
+  logic kes_pass_done_valid;
+  pass_done_t kes_pass_done;
+  logic loc_buf_req_valid;
+  arr_req_t loc_buf_req;
+  logic kes_buf_req_valid;
+  arr_req_t kes_buf_req;
+  logic loc_cmd_valid;
+  loc_cmd_t loc_cmd;
+  logic kes_cmd_valid;
+  kes_cmd_t kes_cmd;
+  logic kes_coef_valid;
+  sym_t kes_coef;
+  logic kes_coef_last;
+  fix_cfg_t fix_cfg;
+  logic fix_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   ev_seq #(
       .Cfg(Cfg),
       .arr_req_t(arr_req_t),
@@ -73,7 +97,13 @@ module ev_seq_tb;
       .load_done_t(load_done_t),
       .write_cmd_t(write_cmd_t),
       .write_done_t(write_done_t),
-      .status_beat_t(status_beat_t)
+      .status_beat_t(status_beat_t),
+      .loc_cmd_t(loc_cmd_t),
+      .loc_done_t(loc_done_t),
+      .kes_cmd_t(kes_cmd_t),
+      .kes_done_t(kes_done_t),
+      .fix_cfg_t(fix_cfg_t),
+      .fix_result_t(fix_result_t)
   ) dut (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -114,7 +144,44 @@ module ev_seq_tb;
       .pbuf_rsp_o(pbuf_rsp),
       .count_pbuf_reads_o(count_pbuf_reads),
       .jobs_built_o(jobs_built),
-      .idle_o(idle)
+      .idle_o(idle),
+      .loc_pass_valid_i(1'b0),
+      .loc_pass_ready_o(loc_pass_ready),
+      .loc_pass_i('0),
+      .loc_pass_done_valid_o(loc_pass_done_valid),
+      .loc_pass_done_o(loc_pass_done),
+      .kes_pass_valid_i(1'b0),
+      .kes_pass_ready_o(kes_pass_ready),
+      .kes_pass_i('0),
+      .kes_pass_done_valid_o(kes_pass_done_valid),
+      .kes_pass_done_o(kes_pass_done),
+      .loc_buf_req_valid_o(loc_buf_req_valid),
+      .loc_buf_req_o(loc_buf_req),
+      .loc_buf_rsp_i('0),
+      .kes_buf_req_valid_o(kes_buf_req_valid),
+      .kes_buf_req_o(kes_buf_req),
+      .kes_buf_rsp_i('0),
+      .loc_cmd_valid_o(loc_cmd_valid),
+      .loc_cmd_ready_i(1'b1),
+      .loc_cmd_o(loc_cmd),
+      .loc_done_valid_i(1'b0),
+      .loc_done_i('0),
+      .kes_cmd_valid_o(kes_cmd_valid),
+      .kes_cmd_ready_i(1'b1),
+      .kes_cmd_o(kes_cmd),
+      .kes_done_valid_i(1'b0),
+      .kes_done_i('0),
+      .kes_coef_valid_o(kes_coef_valid),
+      .kes_coef_ready_i(1'b1),
+      .kes_coef_o(kes_coef),
+      .kes_coef_last_o(kes_coef_last),
+      .fix_cfg_o(fix_cfg),
+      .fix_clear_o(fix_clear),
+      .fix_result_i('0),
+      .fix_busy_i(1'b0),
+      .bad_rows_i('0),
+      .bad_count_i('0),
+      .located_rows_i('0)
   );
 
   `include "ev_seq_tb_job.svh"

@@ -161,15 +161,17 @@ class ev_seq_tb_tests;
         end
         14: begin
           job.opcode = ev_pkg::OpRepair;
-          job.n = (MaxN >= 1024) ? 1024 : MaxN;
-          job.lg_t = (MaxN >= 1024) ? 9 : Cfg.lg_n_max - 1;
-          if (MaxN < 1024) job.expect_invalid = 1;
+          job.n = 1024;
+          job.lg_t = 9;
         end
         default: begin
           job.n = 4097;
           job.lg_t = 0;
         end
       endcase
+      // A build with n below 1,024 cannot form T above 256, and a legal REPAIR needs
+      // ev_loc and ev_kes, which this testbench does not model
+      if (rule == 14 && MaxN < 1024) continue;
       env.run_job(job, 1000);
     end
 

@@ -1,0 +1,182 @@
+// Pass port and buffer port router. ev_seq, ev_loc and ev_kes share ev_xform's pass port,
+// and the granted owner's pass goes through while the others wait. The store behind
+// ev_xform's buffer port is chosen by the buffer field of each pass and held from its
+// handshake until the next one, and the ev_fix configuration of a pass is held the same
+// way. A pass that would change that configuration waits until ev_fix is idle.
+
+module ev_seq_route #(
+    parameter type arr_req_t = logic,
+    parameter type arr_rsp_t = logic,
+    parameter type pass_t = logic,
+    parameter type pass_done_t = logic,
+    parameter type fix_cfg_t = logic
+) (
+    input logic clk_i,
+    // The assertions read rst_ni in disable iff, which Verilator counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input ev_pkg::pass_owner_e owner_i,
+
+    // Pass requests of the three owners
+    input  logic     seq_pass_valid_i,
+    output logic     seq_pass_ready_o,
+    input  pass_t    seq_pass_i,
+    input  fix_cfg_t seq_fix_cfg_i,
+    output logic     seq_pass_done_valid_o,
+    input  logic     loc_pass_valid_i,
+    output logic     loc_pass_ready_o,
+    input  pass_t    loc_pass_i,
+    output logic     loc_pass_done_valid_o,
+    input  logic     kes_pass_valid_i,
+    output logic     kes_pass_ready_o,
+    input  pass_t    kes_pass_i,
+    output logic     kes_pass_done_valid_o,
+
+    // ev_xform's pass port
+    output logic  pass_valid_o,
+    input  logic  pass_ready_i,
+    output pass_t pass_o,
+    input  logic  pass_done_valid_i,
+
+    // Fix configuration of the pass in ev_xform
+    input  logic     fix_busy_i,
+    output fix_cfg_t fix_cfg_o,
+
+    // ev_xform's buffer port and the three stores
+    input  logic     xf_buf_req_valid_i,
+    input  arr_req_t xf_buf_req_i,
+    output arr_rsp_t xf_buf_rsp_o,
+    output logic     pbuf_req_valid_o,
+    output arr_req_t pbuf_req_o,
+    input  arr_rsp_t pbuf_rsp_i,
+    output logic     loc_buf_req_valid_o,
+    output arr_req_t loc_buf_req_o,
+    input  arr_rsp_t loc_buf_rsp_i,
+    output logic     kes_buf_req_valid_o,
+    output arr_req_t kes_buf_req_o,
+    input  arr_rsp_t kes_buf_rsp_i,
+
+    // Column reads of the parity buffer while no pass runs
+    input logic     coef_req_valid_i,
+    input arr_req_t coef_req_i,
+
+    output logic in_flight_o
+);
+
+  ev_pkg::pass_owner_e flight_owner_q;
+  ev_pkg::xf_buffer_e buffer_q;
+  fix_cfg_t fix_cfg_q;
+  fix_cfg_t next_cfg;
+  logic hold;
+  logic in_flight_q;
+
+  logic offer;
+  pass_t offered;
+  logic handshake;
+
+  always_comb begin
+    case (owner_i)
+      ev_pkg::PassOwnerLoc: begin
+        offer   = loc_pass_valid_i;
+        offered = loc_pass_i;
+      end
+      ev_pkg::PassOwnerKes: begin
+        offer   = kes_pass_valid_i;
+        offered = kes_pass_i;
+      end
+      default: begin
+        offer   = seq_pass_valid_i;
+        offered = seq_pass_i;
+      end
+    endcase
+  end
+
+  // Passes of ev_loc and ev_kes run with ev_fix off
+  always_comb begin
+    next_cfg = seq_fix_cfg_i;
+    if (owner_i != ev_pkg::PassOwnerSeq) next_cfg.mode = ev_pkg::FixOff;
+  end
+
+  assign hold = fix_busy_i && (next_cfg != fix_cfg_q);
+  assign pass_valid_o = offer && !hold;
+  assign pass_o = offered;
+  assign handshake = pass_valid_o && pass_ready_i;
+
+  assign seq_pass_ready_o = pass_ready_i && !hold && (owner_i == ev_pkg::PassOwnerSeq);
+  assign loc_pass_ready_o = pass_ready_i && !hold && (owner_i == ev_pkg::PassOwnerLoc);
+  assign kes_pass_ready_o = pass_ready_i && !hold && (owner_i == ev_pkg::PassOwnerKes);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_owner_q <= ev_pkg::PassOwnerSeq;
+      buffer_q <= ev_pkg::BufParity;
+      fix_cfg_q <= '0;
+      in_flight_q <= 1'b0;
+    end else begin
+      if (handshake) begin
+        flight_owner_q <= owner_i;
+        buffer_q <= offered.buffer;
+        fix_cfg_q <= next_cfg;
+        in_flight_q <= 1'b1;
+      end else if (pass_done_valid_i) begin
+        in_flight_q <= 1'b0;
+      end
+    end
+  end
+
+  assign seq_pass_done_valid_o = pass_done_valid_i && (flight_owner_q == ev_pkg::PassOwnerSeq);
+  assign loc_pass_done_valid_o = pass_done_valid_i && (flight_owner_q == ev_pkg::PassOwnerLoc);
+  assign kes_pass_done_valid_o = pass_done_valid_i && (flight_owner_q == ev_pkg::PassOwnerKes);
+  assign fix_cfg_o = fix_cfg_q;
+  assign in_flight_o = in_flight_q;
+
+  // Buffer port
+  always_comb begin
+    pbuf_req_valid_o = coef_req_valid_i || (xf_buf_req_valid_i && (buffer_q == ev_pkg::BufParity));
+    pbuf_req_o = coef_req_valid_i ? coef_req_i : xf_buf_req_i;
+    loc_buf_req_valid_o = xf_buf_req_valid_i && (buffer_q == ev_pkg::BufLocator);
+    loc_buf_req_o = xf_buf_req_i;
+    kes_buf_req_valid_o = xf_buf_req_valid_i && (buffer_q == ev_pkg::BufSolver);
+    kes_buf_req_o = xf_buf_req_i;
+    case (buffer_q)
+      ev_pkg::BufLocator: xf_buf_rsp_o = loc_buf_rsp_i;
+      ev_pkg::BufSolver: xf_buf_rsp_o = kes_buf_rsp_i;
+      default: xf_buf_rsp_o = pbuf_rsp_i;
+    endcase
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  // The gated clock may stop for the whole of a reset, so an attempt that spans a reset
+  // would end at the first edge after it, where nothing of the old state is left to check
+  logic settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) settled_q <= 1'b0;
+    else settled_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_done_valid_i |-> in_flight_q)
+  else $error("ev_seq_route: pass done with no pass in flight");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_flight_q && !pass_done_valid_i |=> !settled_q || $stable(
+      buffer_q
+  ))
+  else $error("ev_seq_route: buffer select changed under a pass");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(coef_req_valid_i && in_flight_q && buffer_q == ev_pkg::BufParity))
+  else $error("ev_seq_route: column read of the parity buffer while a pass runs");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fix_busy_i |=> !settled_q || $stable(
+      fix_cfg_q
+  ))
+  else $error("ev_seq_route: fix configuration changed while ev_fix was busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_flight_q && !pass_done_valid_i |=> !settled_q || $stable(
+      flight_owner_q
+  ))
+  else $error("ev_seq_route: pass owner changed under a pass");
+`endif
+
+endmodule
