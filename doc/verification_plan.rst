@@ -47,6 +47,10 @@ failed. A run that crashes, times out or does not print that line fails.
        runs the stripe-level model (``ev_code`` for ENCODE, DELTA and RECOVER,
        ``ev_repair`` for VERIFY location and REPAIR), and predicts the record, the
        status array and the value of every byte the job may write.
+   * - ``ev_clock_ctrl``
+     - The clock controller and Q-channel requester of the system, with a monitor of
+       the Q-channel and of everything that must hold still while the clock is
+       stopped (see Power, quiesce and throughput tests).
    * - ``ev_scoreboard``
      - Watches the bus through the memory. Every read must fall in a ring or in an
        input of a job in flight. Every written byte must belong to an output of a job
@@ -176,12 +180,15 @@ Design review findings are named by their failing case. Shapes are written (n, k
        After re-enabling, the third descriptor runs. Queue 1 runs alongside.
      - fetch error of queue 0 during its running job
    * - ``reset_traffic``
-     - Reset with four two-tile jobs in flight and far memory, the memory reset with
-       the engine. A register read is presented in the cycle reset is released and
-       must be accepted within four cycles and return the ID. Reset values of
-       ``CQ_PROD``, ``STATUS``, ``Q_HEAD``, ``Q_STATUS`` and ``Q_PENDING``,
-       ``qacceptn_o`` high, then a new job after reprogramming.
-     - reset with a write burst half sent
+     - A two-tile job on each of the eight queues with far memory. Reset comes once
+       every queue shows its descriptor buffered or its job running and reads and
+       writes are in flight, and the memory is reset with the engine. A register read
+       is presented in the cycle reset is released and must be accepted within four
+       cycles and return the ID. Reset values of ``CQ_PROD``, ``STATUS``,
+       ``Q_HEAD``, ``Q_STATUS`` and ``Q_PENDING``, ``qacceptn_o`` high, then a job on
+       every queue after reprogramming.
+     - reset with a write burst half sent; reset or abort with all eight queues in
+       flight
    * - ``global_halt``
      - SLVERR on a status array: the record still comes with the job's own status,
        then ``STATUS.HALTED`` with cause 1 and the job's queue and slot in
@@ -196,38 +203,268 @@ Design review findings are named by their failing case. Shapes are written (n, k
        list, DELTA index k, odd DELTA address, REPAIR with T = 512, RECOVER with
        T + 1 erased. Then a legal job on the same queue.
      -
-   * - ``delta``, ``verify``, ``recover``, ``repair``
-     - Each reads ``JOBS`` and says which branch it runs. For a job type that the
-       build does not run, every descriptor must complete INVALID with no traffic.
-       The rows below describe the branch for a built type.
+
+Power, quiesce and throughput tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+tb_top drives the engine's ``clk_i`` from a gated copy of the free-running clock, as
+the clock controller of a system would. The gate opens and closes in the low phase,
+so the engine loses or regains whole cycles. The memory model and the register
+driver stay on the free clock, so an access that arrives while the engine is stopped
+is held by its VALID exactly as it would be in a system. The class ``ev_clock_ctrl``
+plays the controller. It lowers QREQn and waits for the accept or the deny, stops the
+clock after an accept, restarts it after a set time or as soon as QACTIVE rises, waits
+two cycles and raises QREQn.
+
+Its monitor checks every cycle of every power test:
+
+* QACCEPTn and QDENY follow the four-phase handshake of the Q-channel and are never
+  asserted together.
+* AWREADY, WREADY and ARREADY are low from the second cycle after QREQn falls until
+  the block runs again (QACCEPTn high after an accept, QDENY low after a deny). The
+  host interface gives no cycle count for the first edge, so we allow two.
+* QACTIVE is high in every cycle in which AWVALID or ARVALID is high, and no later
+  than two cycles after an AXI4 transaction becomes outstanding.
+* While the clock is stopped nothing moves. QACCEPTn, QDENY and ``irq_o`` keep their
+  values, no register ready or response is valid, no AXI4 request is valid and
+  nothing is outstanding.
+
+The clock enables are read from the nets that feed ev_pwr in ev_top, ``gate_en`` and
+``unit_active``, both indexed by ``ev_pkg::gate_e``. tb.mk builds each probe only when
+its net is declared in ev_top, and a test that needs a missing probe fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 53 30
+
+   * - Test
+     - Stimulus and checks beyond the common ones
+     - Design review cases
+   * - ``power_idle_gating``
+     - Four ENCODE jobs of different shapes on four queues with 70 % backpressure,
+       then a job started from the gated state, an ENCODE and a RECOVER job during
+       which every memory channel stops for 300 cycles, once with reads and once with
+       writes in flight (the RECOVER job only when the build runs RECOVER), and a job
+       with ``test_en_i`` high. In
+       every cycle an enable must be high while its unit is active, and the ev_rdma
+       and ev_wdma enables while reads or writes are outstanding or read data or a
+       write response is presented. Once both buses are quiet, every enable must be
+       low within 68 cycles (the 64 of the budget plus four in which the completion
+       is counted after its write response) and stay low for 600, and QACTIVE must be
+       low from 32 cycles on.
+       Prints the share of job cycles in which each enable was high.
      -
+   * - ``power_quiesce``
+     - An idle block with one completion left unserviced, so that ``irq_o[2]`` is
+       high. Six requests, each accepted within 256 cycles and never denied, with the
+       clock stopped for 1 to 4,000 cycles and QACTIVE low throughout. Every global
+       and queue register must read the same after each exit, and jobs run
+       afterwards. Prints the worst accept latency.
+     -
+   * - ``power_wake``
+     - With the clock stopped after an accept, a doorbell, a ``Q_COAL`` write and an
+       ``ID`` read are presented and held for 50 to 800 cycles before the controller
+       restarts the clock. QACTIVE must be high while the access waits, the access
+       completes only after the block runs again, the write takes effect and the rung
+       job runs. Then four rounds in which the controller wakes on QACTIVE, with the
+       doorbell at a random time after the stop.
+     - doorbell during quiesce; register write accepted by a stopped clock
+   * - ``power_deny``
+     - Requests that must be denied: 0 to 3 cycles after a doorbell's response, with
+       a job running on far memory, and with a register read or write response not
+       yet accepted. With jobs rung on two queues and the request denied, the second
+       job must not be dispatched while QREQn stays low. With the completion ring full
+       and two descriptors prefetched the request must be accepted, since no ring has
+       runnable work.
+     - doorbell during quiesce; register write accepted by a stopped clock
+   * - ``power_flush``
+     - Three completions pending on a queue with COUNT 8 and one on a queue whose
+       coalescing timer runs. The request must be accepted, both lines must be high
+       while the clock is stopped, and afterwards ``Q_PENDING`` is 0 and COMPLETION
+       is set on both queues.
+     - pending coalesced interrupts when a quiesce is accepted
+   * - ``power_race``
+     - A doorbell's AWVALID and the fall of QREQn, then the doorbell and the rise of
+       QREQn that ends a quiesce with the clock stopped, then the doorbell and the
+       rise of QREQn after a deny, each at every offset from -8 to +8 cycles. Every
+       job must run, and no doorbell may complete before the block runs again. Prints
+       how many requests were accepted and denied.
+     - doorbell during quiesce
+   * - ``power_reset``
+     - Reset while quiesced with the clock stopped, released with QREQn low; then
+       reset 0 to 5 cycles, or a random number of cycles, after QREQn falls, released
+       with QREQn high or low. A register write is presented in the first cycle after
+       reset. With QREQn low the block must stay stopped (QACCEPTn, QDENY and the
+       readys low, QACTIVE high for the write) and take the write after the exit. With
+       QREQn high QACCEPTn must be high at the third edge after release and the write
+       accepted within four. Reset values are checked and a job runs after each reset.
+     -
+   * - ``host_small_jobs``
+     - (16, 8) ENCODE jobs with 64-byte shards, all rung at once: 96 on one queue and
+       16 on each of eight queues with near memory (2 to 12 cycles, no backpressure),
+       then a quarter as many with far memory (300 to 400 cycles). Prints jobs per
+       1,000 cycles from the first doorbell to the landing of the last record.
+     -
+   * - ``host_write_out``
+     - The workload of ``encode_perf`` with a listener on the memory that records every
+       write burst. Prints the write beats per cycle inside write-out runs (beats fewer
+       than 16 cycles apart) and over the whole write span, the mean burst length and
+       the number of bursts of each length.
+     -
+
+Decode-job tests
+~~~~~~~~~~~~~~~~
+
+Every DELTA, VERIFY, RECOVER and REPAIR test reads ``JOBS`` first. When the build
+does not run the job type, each of its descriptors must complete INVALID with no
+traffic, and the PASS line says so, for example ``PASS recover (RECOVER not built,
+JOBS 0x02: INVALID with no traffic checked)``. When the bit is set, the same
+descriptors run and the checks below apply on top of the common ones. The model
+makes every stripe a codeword before the job is submitted, erased shards hold
+random bytes, and bad shards are picked at random unless a row says otherwise.
+
+The scoreboard adds four checks for these jobs. A read of a shard marked erased is
+flagged, because the shard is no input of the job. The codeword check also runs on a
+FAILED REPAIR, over the tiles that the model says were written, and a write into a
+later tile is outside every live buffer. After a READ_ERROR or WRITE_ERROR that is not
+on the pointer list, the status array must have been written, every erased or located
+shard must read UNRECOVERED, and a RECOVER record must carry the erased count. An
+ABORTED RECOVER carries the erased count, or zero when it stopped before its pointer
+list was counted.
+
+Where a test plants the bad shards itself, it also checks the outcome against what
+it planted, independently of the model: the suspects of VERIFY within the bound, and
+the ERASED and LOCATED shards and the bad-shard count of REPAIR within the bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 53 30
+
+   * - Test
+     - Stimulus and checks beyond the common ones
+     - Design review cases
+   * - ``recover``
+     - Every parity shard erased, n - k spread over data and parity, n - k data
+       shards, one erasure of (200, 136) with 130-byte shards, and T = 1 with a parity
+       and a data erasure. Then one stripe for every erasure count from 1 to n - k on
+       (32, 16), (24, 16) and (100, 68), the last at random 2-byte offsets, cycling
+       through data only, parity only and mixed.
+     - all parity shards erased; exactly n - k erasures
+   * - ``recover_random``
+     - 32 jobs from ``randomize()``: lg T 0 to 5, n up to 130, shards of 2 to 600
+       bytes at random offsets, random erasure count and placement, STATUS_EN on or
+       off, random queues, 60 % backpressure.
+     -
+   * - ``recover_sizes``
+     - One stripe for every lg N from 1 to the build's largest, n random in
+       (N/2, N], random T and erasures. Shards are one decode tile plus three
+       columns, at most 200 symbols, so the large N get a short second tile.
+     -
+   * - ``recover_half_rate``
+     - k/n = 0.5: (64, 32) rebuilding a shard 2 bytes off the 64-byte grid among 32
+       erased, (64, 32) reading a parity shard 34 bytes off with every data shard
+       erased, and (2, 1) rebuilding an unaligned parity shard, then an unaligned
+       data shard.
+     -
+   * - ``recover_invalid``
+     - 17 marked at n - k = 16, two at T = 1 and all 16 at T = 8. INVALID, only the
+       pointer list read, every other record field zero. Then a legal job on the
+       same queue.
+     -
+   * - ``recover_errors``
+     - (256, 192) with 4 KiB shards, four 512-column tiles. SLVERR on a data shard
+       in tile 1 (index 70), DECERR on a parity shard in tile 0 (index 200), SLVERR
+       on the write-out of erased shard 30 in tile 2 (WRITE_ERROR, index 30). Then a
+       legal job.
+     -
+   * - ``recover_abort``
+     - Far memory. (1024, 512) with 512 erased, one tile, aborted once every input
+       beat has arrived and before any write: ABORTED without DATA_WRITTEN. (64, 32)
+       with 16 KiB shards, aborted once its first write burst is accepted: ABORTED
+       with DATA_WRITTEN and nothing written after the record. A legal job follows
+       on the queue.
+     -
+   * - ``recover_reset``
+     - Reset once (256, 192) with 64 erased has started writing, far memory, then a
+       new RECOVER after reprogramming.
+     -
+   * - ``recover_masked``
+     - An ENCODE of (1024, 960) leaves data rows in both halves. Then two RECOVER
+       jobs of (1024, 960) with four 128-column tiles, 64 data shards erased, then
+       64 mixed, so that later tiles reuse halves whose rows in B hold stale data.
+     - a located shard read back (for RECOVER: rows in B read as zero)
+   * - ``recover_refill``
+     - (4096, 2048) and (3000, 1976), n - k erased over data and parity, four
+       32-column tiles, far reads and writes with 70 % backpressure, so a half is
+       refilled while the other half's rows are written.
+     - refill overwriting rows still being written out
+   * - ``recover_perf``
+     - See Measured targets.
+     - locator cost against the 1.3x bound
    * - ``delta``
-     - DELTA on the first data shard of (64, 48), the last of (200, 136) and on
-       (9, 8), each against a stripe made a codeword by the model. To be added with
-       DELTA: a DELTA on two tiles aborted after its first tile was written must
-       complete ABORTED with DATA_WRITTEN set.
+     - The first data shard of (64, 48), the last of (200, 136), (9, 8), a random
+       shard of (1024, 960) with 4 KiB shards and of (24, 16) with new data off the
+       grid, (64, 32) with old data, new data and a parity shard off the grid, and
+       (2, 1) with both shards off the grid.
+     -
+   * - ``delta_errors``
+     - (256, 192): SLVERR on the new data in its second half (READ_ERROR, index
+       0xFFFD, status array written), SLVERR on a parity write (WRITE_ERROR, index
+       200). Then a legal job.
+     -
+   * - ``delta_stopped``
+     - (128, 64) with 16 KiB shards, far memory. Aborted as soon as it reads:
+       ABORTED with DATA_WRITTEN clear. Aborted after its first parity write
+       burst: ABORTED with DATA_WRITTEN set. That stripe is then rebuilt with
+       ENCODE, which must leave a codeword.
      - stopped DELTA reports DATA_WRITTEN
    * - ``verify``
-     - A clean stripe (OK); (1024, 960) with shard 3 wrong only at symbol 0 and
-       shard 9 only at symbol 1 (suspects 3 and 9); a bad parity symbol; (4096, 2048)
-       with one bad symbol, located from the top 256 coefficients.
+     - Clean (64, 48) and (1024, 960) stripes, the latter with 4 KiB shards at random
+       offsets (OK). (1024, 960) with shard 3 wrong only at symbol 0 and shard 9
+       only at symbol 1 (suspects exactly 3 and 9), a bad parity symbol, and
+       (4096, 2048) with one bad symbol.
      - VERIFY on (4096, 2048) with one bad symbol
-   * - ``recover``
-     - Every parity shard erased (exactly n - k), n - k erasures spread over data
-       and parity, one erasure in a shortened code, and T = 1.
-     - all parity shards erased; exactly n - k erasures
+   * - ``verify_bound``
+     - Within min(n - k, 256)/2: eight bad shards over four columns of (64, 48), 32
+       bad shards wrong in every column of (200, 136), and at n - k = 512 both 128
+       bad shards in one column and 100 over four columns. The suspects must be
+       exactly the planted shards, without UNLOCATED. Beyond it, 9, 13 and 17 bad
+       shards in one column of (64, 48) and 140 at n - k = 512, where the model
+       gives status, suspects and UNLOCATED.
+     - only the first failing column located
    * - ``repair``
-     - (64, 48) with two erasures and seven bad shards in seven columns of one tile
-       (2e + f = n - k) and a solve limit of 1; (32, 24) with two bad shards in
-       different columns and a solve limit of 1.
-     - T = 8, two bad shards in different columns, solve limit 1; a located shard
-       reloaded without being erased; B growing while the next tile is already
-       prefetched in the other half (it must still decode)
-   * - ``recover_perf``
-     - RECOVER (4096, 2048) with chunk 0 erased, three 32-column tiles, far memory.
-       Prints the cycles against the model's bound.
-     - refill overwriting rows still being written out; locator cost against the
-       1.3x bound
+     - (64, 48) with two erasures and seven bad shards in seven columns
+       (2e + f = n - k), solve limit 1. (32, 24) with two bad shards in different
+       columns, solve limit 1.
+     - T = 8, two bad shards in different columns, solve limit 1
+   * - ``repair_random``
+     - Two rounds over (16, 8), (24, 16), (64, 48), (128, 96) and (1024, 768). Each
+       code gets errors in one column, in one to three columns per shard, and in
+       every column of the first tile, with 2e + f <= n - k, on the bound for about
+       half the stripes, and descriptor limits of 0 to 2.
+     -
+   * - ``repair_beyond``
+     - Twelve one-tile stripes of (16, 8), (24, 16) and (64, 32) one to three errors
+       beyond the bound. Three (256, 192) stripes of three 512-column tiles with 50
+       erased and 8 to 10 bad shards in tile 1, so that tile 0 is written and tile 1
+       is beyond. The model gives the outcome, and the log counts OK and FAILED.
+     -
+   * - ``repair_limit``
+     - (16, 8) with five bad shards, each in its own column. A descriptor limit of
+       0 is raised to four, which is one short: FAILED after four solves with
+       nothing written. A limit of five corrects the stripe.
+     -
+   * - ``repair_prefetch``
+     - (256, 192) with four 512-column tiles and 20 erased. Five shards are bad in
+       tile 1 and again in tile 2, and write responses come 300 to 400 cycles late,
+       so B grows while tile 2 is prefetched and tile 0's rows are still in flight.
+     - B growing while the next tile is prefetched; a located shard reloaded
+   * - ``repair_stop``
+     - (1024, 768) with 2-byte shards and 128 bad shards in the one column, so the
+       job is nearly all one solve. Aborted 30,000 cycles after its inputs are in
+       (ABORTED without DATA_WRITTEN), then reset at the same point, then a REPAIR
+       with six bad shards after reprogramming.
+     -
 
 Cover points
 ------------
@@ -297,6 +534,27 @@ counters and the test's own checks show it in the log.
    * - Each validation rule
      - ``invalid_desc``
      - one descriptor per rule
+   * - Reset with all eight queues loaded, abort of all eight queues at once
+     - ``reset_traffic``, ``abort_busy``
+     - Q_STATUS polled before the reset, eight acknowledgements
+   * - Idle quiesce with the clock stopped for a random time
+     - ``power_quiesce``
+     - accept latency printed
+   * - Doorbell, register write and register read arriving at a stopped clock
+     - ``power_wake``
+     - QACTIVE and the completion of the access after the exit
+   * - Deny for runnable work, a running job and a pending register response
+     - ``power_deny``
+     - QDENY seen, no dispatch while denied
+   * - Coalesced completions, by count and by timer, pending at an accept
+     - ``power_flush``
+     - lines high with the clock stopped
+   * - Doorbell racing a request, an exit and a deny in every cycle of a window
+     - ``power_race``
+     - accepts and denies counted
+   * - Reset while quiesced and while a request is being accepted
+     - ``power_reset``
+     - Q-channel state and the first register write after reset
 
 Measured targets
 ----------------
@@ -311,15 +569,31 @@ Measured targets
 * parity-buffer reads per butterfly, from ev_seq's parity-buffer read counter,
   printed beside it.
 
-``recover_perf`` prints the RECOVER cycles over the model's bound (butterflies over
-16 per cycle, target at most 1.3). A missed target is printed as ``MISSED`` on its
-line. The test still passes or fails on correctness alone, and the figure is
-reported in the README.
+A missed target is printed as ``MISSED`` on its line. ``encode_perf`` still passes
+or fails on correctness alone, and its figures are reported in the README.
 
-The counters are the only internal signals the testbench reads: ``u_spad``'s
-``count_arr_reads_o`` and ``count_dma_reads_o`` and ``u_seq``'s
-``count_pbuf_reads_o``. A build without them (``EV_TB_NO_PROBES``) fails
-``encode_perf``.
+``recover_perf`` runs RECOVER (4096, 2048) with every parity shard erased (2,048
+shards, all of chunk 0) and 4 KiB shards, which is 64 tiles of 32 columns, with
+memory latency of 300 to 400 cycles. It prints the cycles from the doorbell to the
+landing of the record, and their ratio to 5,788,288 cycles, the model's bound that
+``make model-count`` prints (butterflies over 16 per cycle). The test also checks
+that the model's own count for the job gives that bound, and it fails when the ratio
+is above 1.3. At the target the run is about 7.5 million cycles, so it has a
+time-out of 3,600 s instead of the usual 900 s. It stays in the known-failures list
+until it passes.
+
+``power_idle_gating`` prints the cycles from idle to every enable low and
+``power_quiesce`` the worst idle accept latency, against the budgets of 64 and 256
+cycles. Both are rules of the host interface, so a miss also fails the test.
+``host_small_jobs`` prints small-job throughput in jobs per 1,000 cycles, and
+``host_write_out`` the write beats per cycle and the burst lengths of the
+``encode_perf`` workload. These two have no target. They pass or fail on correctness
+alone and are there to compare designs, and their figures are in the README.
+
+The counters and the power probes are the only internal signals the testbench reads:
+``u_spad``'s ``count_arr_reads_o`` and ``count_dma_reads_o``, ``u_seq``'s
+``count_pbuf_reads_o``, and ev_top's ``gate_en`` and ``unit_active``. A build without
+the counters (``EV_TB_NO_PROBES``) fails ``encode_perf``.
 
 Configuration sweep
 -------------------
@@ -442,15 +716,24 @@ known-issues list.
 Not covered yet
 ---------------
 
-* The Q-channel (quiesce accept and deny, QACTIVE, the interrupt flush before an
-  accept, a doorbell during a quiesce request, pending coalesced interrupts at an
-  accept) has no test, because ev_pwr is not built. The design review cases
-  "doorbell during quiesce", "pending coalesced interrupts when a quiesce is
-  accepted" and "register write accepted by a stopped clock" are therefore open
-  here. The test to add with ev_pwr: with the engine idle, lower QREQn, stop the
-  clock after QACCEPTn falls, present a doorbell write, and check that AWREADY and
-  WREADY stay low, QACTIVE rises and stays high until the access completes after
-  the clock restarts, and the doorbell is not lost.
+* The power tests read the clock enables, not the gated clocks, so a clock gate
+  that ignores its enable or ``test_en_i`` is not caught at the top level. The test
+  with ``test_en_i`` high checks only that the job still runs.
+* Whether each enable is high while its unit has work is checked against
+  ``unit_active``, which is built inside ev_top. A unit whose activity is missing
+  from that net is caught only when the job's result or its bus traffic goes wrong.
+* The decode tests time an abort or a reset "while a tile is computed" or "in a
+  solve" from the bus alone: every input beat has arrived, no write has been issued,
+  and a fixed number of cycles has passed. The testbench reads no internal state, so
+  it does not prove that the engine was solving at that moment. In ``repair_stop``
+  the single column with 128 bad shards makes the solve most of the job.
+* VERIFY beyond min(n - k, 256)/2 is tested only with every bad shard in one column.
+  Over several failing columns the suspects depend on the order in which the engine
+  examines the columns, which the host interface leaves open. For the same reason
+  the solve count of VERIFY is not checked.
+* DATA_WRITTEN of a FAILED REPAIR without erasures, whose shards were located in a
+  tile before the failing one, is compared only with the bus, because the model
+  does not say in which tile a shard joined B.
 * At configurations other than the default, only ENCODE and ``invalid_desc`` run
   (see Configuration sweep). DELTA, VERIFY, RECOVER, REPAIR, the host tests and the
   measured targets run on the default build only.

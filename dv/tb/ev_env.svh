@@ -11,6 +11,9 @@ class ev_env;
   ev_scoreboard sb;
   ev_host_driver host;
 
+  // Appended to the PASS line, to say which branch a test ran
+  string pass_note = "";
+
   function new(virtual ev_tb_ctrl_if ctrl, virtual ev_axi_if axi, virtual ev_axil_if lite_if);
     this.ctrl = ctrl;
     this.axi = axi;

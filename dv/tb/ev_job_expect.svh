@@ -17,6 +17,10 @@ class ev_job_expect;
   bit check_solves = 1;
   bit check_unlocated = 1;
   bit check_status_array = 1;
+  bit check_data_written = 1;
+
+  // Leading columns whose codewords the stripe check reads back, all when negative
+  int codeword_columns = -1;
 
   // Status array bytes in list order, written only when the job has STATUS_EN
   byte unsigned status_bytes[];

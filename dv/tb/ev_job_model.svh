@@ -197,9 +197,12 @@ class ev_job_model;
   endfunction
 
   protected function void expect_shard(ev_job job, const ref bit [63:0] addr[],
-                                       const ref ev_stripe_t shards, input int unsigned list_index);
+                                       const ref ev_stripe_t shards, input int unsigned list_index,
+                                       input int columns = -1);
     int unsigned position = job.position_of(list_index);
-    for (int unsigned p = 0; p < shard_symbols(job); p++) begin
+    int unsigned last = (columns < 0) ? shard_symbols(job) : columns;
+    if (last == 0) return;
+    for (int unsigned p = 0; p < last; p++) begin
       if (symbol_bytes() == 2) begin
         job.prediction.expect_symbol(addr[list_index] + 2 * p, shards[position][p][15:0]);
       end else begin
@@ -304,22 +307,32 @@ class ev_job_model;
     bit load[] = new[job.n];
     bit erased_position[] = new[job.n];
     ev_stripe_t shards;
-    ev_repair repair = new(code, int'(half_symbols >> lg_ceil(job.n)));
+    int unsigned tile_width = half_symbols >> lg_ceil(job.n);
+    ev_repair repair = new(code, int'(tile_width));
     ev_repair_result result;
+    bit failed;
+    int columns = -1;
     foreach (load[i]) begin
       load[i] = !erased[i];
       erased_position[job.position_of(i)] = erased[i];
     end
     load_stripe(job, code, addr, load, shards);
     result = repair.repair(shards, erased_position, job.solve_limit);
-    if (result.status != EV_REPAIR_OK) job.prediction.status = ev_pkg::CplFailed;
+    failed = result.status != EV_REPAIR_OK;
+    if (failed) begin
+      job.prediction.status = ev_pkg::CplFailed;
+      columns = result.tiles_written * tile_width;
+      if (columns > int'(shard_symbols(job))) columns = shard_symbols(job);
+      job.prediction.codeword_columns = columns;
+    end
     job.prediction.bad_count = 16'(ev_repair::count_of(result.bad));
     job.prediction.solves = 8'(result.solves);
     for (int unsigned i = 0; i < job.n; i++) begin
       int unsigned position = job.position_of(i);
       if (result.bad[position]) begin
-        bit failed = result.status != EV_REPAIR_OK;
-        expect_shard(job, addr, shards, i);
+        // A failed stripe leaves its failing tile and every later one unwritten
+        expect_shard(job, addr, shards, i, columns);
+        job.prediction.output_shard[i] = 1;
         if (failed) job.prediction.status_bytes[i] = ev_pkg::ShardUnrecovered;
         else if (erased[i]) job.prediction.status_bytes[i] = ev_pkg::ShardErased;
         else job.prediction.status_bytes[i] = ev_pkg::ShardLocated;
@@ -327,14 +340,22 @@ class ev_job_model;
         job.prediction.mark_data(addr[i], job.shard_bytes);
       end
     end
-    // Tiles are written only while the stripe passes, so a failed stripe may write none
-    if (result.status != EV_REPAIR_OK) job.prediction.data_written = result.tiles_written != 0;
+
+    // A tile is written only when B holds a shard at that time, and the model
+    // does not say in which tile a shard was located
+    job.prediction.data_written = 0;
+    if (result.tiles_written != 0 && ev_repair::count_of(erased) != 0) begin
+      job.prediction.data_written = 1;
+    end else if (result.tiles_written != 0 && result.located.size() != 0) begin
+      job.prediction.check_data_written = !failed;
+      job.prediction.data_written = !failed;
+    end
     mark_inputs(job, addr, load);
   endfunction
 
   // Codeword check of a stripe as it stands in memory, independent of the
   // expected bytes: every column must have a zero syndrome
-  function int unsigned count_bad_columns(ev_job job, output int first_bad);
+  function int unsigned count_bad_columns(ev_job job, output int first_bad, input int columns = -1);
     bit [63:0] addr[];
     bit erased[];
     bit load[] = new[job.n];
@@ -352,7 +373,8 @@ class ev_job_model;
       read_shard(job.delta_addr, shard_symbols(job), values);
       shards[job.position_of(job.delta_index)] = values;
     end
-    for (int p = 0; p < int'(shard_symbols(job)); p++) begin
+    if (columns < 0 || columns > int'(shard_symbols(job))) columns = shard_symbols(job);
+    for (int p = 0; p < columns; p++) begin
       if (!code.is_codeword(code.column_of(shards, p))) begin
         if (first_bad < 0) first_bad = p;
         bad++;

@@ -396,6 +396,16 @@ class ev_scoreboard extends ev_mem_listener;
         end
         if (job.status_written)
           ev_tb_log::error(name, $sformatf("%s ABORTED but wrote its status array", who));
+        // Zero when the job stopped before its pointer list was counted
+        if (job.opcode == ev_pkg::OpRecover && record.bad_count != 0 &&
+            record.bad_count != prediction.bad_count) begin
+          ev_tb_log::error(name, $sformatf(
+                           "%s ABORTED with bad-shard count %0d, the list marks %0d",
+                           who,
+                           record.bad_count,
+                           prediction.bad_count
+                           ));
+        end
       end
       default: begin
         if (seen == prediction.status) check_finished(job, record);
@@ -419,6 +429,18 @@ class ev_scoreboard extends ev_mem_listener;
         ev_tb_log::error(name, $sformatf("%s wrote a status array after a pointer-list error", who
                          ));
       return;
+    end
+    if (job.status_enabled() && !job.status_written) begin
+      ev_tb_log::error(name, $sformatf("%s %s without its status array", who, seen.name()));
+    end
+    if (job.opcode == ev_pkg::OpRecover && record.bad_count != job.prediction.bad_count) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s %s bad-shard count %0d, expected %0d",
+                       who,
+                       seen.name(),
+                       record.bad_count,
+                       job.prediction.bad_count
+                       ));
     end
     if (index == ErrorIndexDeltaData && !is_write) begin
       if (!error_range_hits(job.delta_addr, job.shard_bytes, 0)) begin
@@ -464,9 +486,15 @@ class ev_scoreboard extends ev_mem_listener;
               name, $sformatf(
               "%s status byte %0d is %0d without an injected error", job.describe(), i, code));
         end
-      end else if (code != job.prediction.status_bytes[i] &&
-                   !(code == ev_pkg::ShardUnrecovered &&
-                     job.prediction.status_bytes[i] inside {ev_pkg::ShardErased, ev_pkg::ShardLocated})) begin
+      end else if (job.prediction.status_bytes[i] inside {ev_pkg::ShardErased, ev_pkg::ShardLocated,
+                                                          ev_pkg::ShardUnrecovered}) begin
+        // A stripe that stopped recovered none of its bad shards
+        if (code != ev_pkg::ShardUnrecovered) begin
+          ev_tb_log::error(
+              name, $sformatf(
+              "%s status byte %0d is %0d, expected UNRECOVERED", job.describe(), i, code));
+        end
+      end else if (code != job.prediction.status_bytes[i]) begin
         ev_tb_log::error(name, $sformatf(
                          "%s status byte %0d is %0d, expected %0d",
                          job.describe(),
@@ -507,7 +535,8 @@ class ev_scoreboard extends ev_mem_listener;
                        prediction.unlocated
                        ));
     end
-    if (record.flags[RecordDataWrittenBit] != prediction.data_written) begin
+    if (prediction.check_data_written &&
+        record.flags[RecordDataWrittenBit] != prediction.data_written) begin
       ev_tb_log::error(name, $sformatf(
                        "%s DATA_WRITTEN %0d, expected %0d",
                        who,
@@ -545,9 +574,11 @@ class ev_scoreboard extends ev_mem_listener;
       ev_tb_log::error(name, $sformatf("%s wrote a status array without STATUS_EN", who));
     end
 
-    if (codeword_check && prediction.data_written && job.seen_status == ev_pkg::CplOk) begin
+    // A failed REPAIR is read back only over the tiles that it wrote
+    if (codeword_check && job.shard_write_issued &&
+        job.seen_status inside {ev_pkg::CplOk, ev_pkg::CplFailed}) begin
       int first_bad;
-      int unsigned bad = model.count_bad_columns(job, first_bad);
+      int unsigned bad = model.count_bad_columns(job, first_bad, prediction.codeword_columns);
       stripes_checked++;
       if (bad != 0) begin
         ev_tb_log::error(

@@ -1,4 +1,4 @@
-// Clock, reset, sideband pins and performance probes of the engine
+// Clock, reset, sideband pins and probes of the engine
 interface ev_tb_ctrl_if (
     input logic clk_i
 );
@@ -10,13 +10,25 @@ interface ev_tb_ctrl_if (
   logic qdeny;
   logic qactive;
 
+  // Clock controller: the engine's clock stops while clock_stop is set
+  logic clock_stop;
+  logic engine_clk;
+
   // Scratchpad and parity-buffer read counters, valid when probes_present
   logic [31:0] spad_array_reads;
   logic [31:0] spad_dma_reads;
   logic [31:0] pbuf_reads;
   logic probes_present;
 
+  // Datapath clock enables and unit activity, indexed by ev_pkg::gate_e
+  logic [ev_pkg::NumGates-1:0] gate_en;
+  logic gate_probes_present;
+  logic [ev_pkg::NumGates-1:0] unit_active;
+  logic activity_probes_present;
+
   longint unsigned cycle = 0;
+  longint unsigned engine_cycle = 0;
 
   always @(posedge clk_i) cycle++;
+  always @(posedge engine_clk) engine_cycle++;
 endinterface

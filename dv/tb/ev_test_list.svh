@@ -25,6 +25,23 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
   ev_test_recover recover;
   ev_test_repair repair;
   ev_test_recover_perf recover_perf;
+  ev_test_recover_random recover_random;
+  ev_test_recover_sizes recover_sizes;
+  ev_test_recover_half_rate recover_half_rate;
+  ev_test_recover_invalid recover_invalid;
+  ev_test_recover_errors recover_errors;
+  ev_test_recover_abort recover_abort;
+  ev_test_recover_reset recover_reset;
+  ev_test_recover_masked recover_masked;
+  ev_test_recover_refill recover_refill;
+  ev_test_delta_errors delta_errors;
+  ev_test_delta_stopped delta_stopped;
+  ev_test_verify_bound verify_bound;
+  ev_test_repair_random repair_random;
+  ev_test_repair_beyond repair_beyond;
+  ev_test_repair_limit repair_limit;
+  ev_test_repair_prefetch repair_prefetch;
+  ev_test_repair_stop repair_stop;
   case (test_name)
     "encode_perf": begin
       encode_perf = new(env);
@@ -122,6 +139,91 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
       recover_perf = new(env);
       return recover_perf;
     end
+    "recover_random": begin
+      recover_random = new(env);
+      return recover_random;
+    end
+    "recover_sizes": begin
+      recover_sizes = new(env);
+      return recover_sizes;
+    end
+    "recover_half_rate": begin
+      recover_half_rate = new(env);
+      return recover_half_rate;
+    end
+    "recover_invalid": begin
+      recover_invalid = new(env);
+      return recover_invalid;
+    end
+    "recover_errors": begin
+      recover_errors = new(env);
+      return recover_errors;
+    end
+    "recover_abort": begin
+      recover_abort = new(env);
+      return recover_abort;
+    end
+    "recover_reset": begin
+      recover_reset = new(env);
+      return recover_reset;
+    end
+    "recover_masked": begin
+      recover_masked = new(env);
+      return recover_masked;
+    end
+    "recover_refill": begin
+      recover_refill = new(env);
+      return recover_refill;
+    end
+    "delta_errors": begin
+      delta_errors = new(env);
+      return delta_errors;
+    end
+    "delta_stopped": begin
+      delta_stopped = new(env);
+      return delta_stopped;
+    end
+    "verify_bound": begin
+      verify_bound = new(env);
+      return verify_bound;
+    end
+    "repair_random": begin
+      repair_random = new(env);
+      return repair_random;
+    end
+    "repair_beyond": begin
+      repair_beyond = new(env);
+      return repair_beyond;
+    end
+    "repair_limit": begin
+      repair_limit = new(env);
+      return repair_limit;
+    end
+    "repair_prefetch": begin
+      repair_prefetch = new(env);
+      return repair_prefetch;
+    end
+    "repair_stop": begin
+      repair_stop = new(env);
+      return repair_stop;
+    end
     default: return null;
+  endcase
+endfunction
+
+// Power, quiesce and host-throughput tests
+function automatic ev_test_base create_power_host_test(string test_name, ev_env env);
+  ev_test_host_small_jobs small_jobs;
+  ev_test_host_write_out  write_out;
+  case (test_name)
+    "host_small_jobs": begin
+      small_jobs = new(env);
+      return small_jobs;
+    end
+    "host_write_out": begin
+      write_out = new(env);
+      return write_out;
+    end
+    default: return create_power_test(test_name, env);
   endcase
 endfunction

@@ -536,7 +536,8 @@ class ev_test_fetch_error extends ev_test_base;
   endtask
 endclass
 
-// Reset with jobs in flight, then a register read in the first cycle after it
+// Reset with all eight queues in flight, then a register read in the first
+// cycle after it
 class ev_test_reset_traffic extends ev_test_base;
   function new(ev_env env);
     super.new(env, "reset_traffic");
@@ -552,7 +553,24 @@ class ev_test_reset_traffic extends ev_test_base;
     bit [31:0] value;
 
     host.setup();
-    for (int q = 0; q < 4; q++) host.submit(encode_job($sformatf("cut%0d", q), 256, 6, 4096), q);
+    for (int q = 0; q < ev_pkg::NumQueues; q++) begin
+      host.submit(encode_job($sformatf("cut%0d", q), 256, 6, 4096), q);
+    end
+
+    // Every queue's descriptor is buffered or its job runs
+    for (int q = 0; q < ev_pkg::NumQueues; q++) begin
+      longint unsigned start = env.ctrl.cycle;
+      do begin
+        host.read_reg(queue_reg(q, RegQStatus), value);
+      end while (!(value[QStatusPrefetchedBit] || value[QStatusRunningBit]) &&
+                 env.ctrl.cycle - start < 20_000);
+      if (!(value[QStatusPrefetchedBit] || value[QStatusRunningBit])) begin
+        ev_tb_log::error(
+            name, $sformatf(
+            "queue %0d neither prefetched nor running before the reset (Q_STATUS 0x%0h)", q, value
+            ));
+      end
+    end
     wait_traffic(200_000);
     env.wait_cycles($urandom_range(300, 0));
     host.service_enabled = 0;
@@ -632,7 +650,9 @@ class ev_test_reset_traffic extends ev_test_base;
     env.wait_cycles(1000);
     host.service_enabled = 1;
     host.setup();
-    host.submit(encode_job("after_reset", 64, 5, 1024), 2);
+    for (int q = 0; q < ev_pkg::NumQueues; q++) begin
+      host.submit(encode_job($sformatf("after_reset%0d", q), 64, 5, 1024), q);
+    end
     host.wait_done(budget);
   endtask
 endclass
@@ -903,3 +923,131 @@ class ev_test_register_rules extends ev_test_base;
     host.wait_done(100_000);
   endtask
 endclass
+
+// Small-job throughput: (16, 8) with 64-byte shards back to back, on one queue
+// and spread over eight, near and far memory. Prints jobs per 1,000 cycles.
+class ev_test_host_small_jobs extends ev_test_base;
+  int unsigned jobs_one_queue = 96;
+  int unsigned jobs_per_queue = 16;
+
+  function new(ev_env env);
+    super.new(env, "host_small_jobs");
+    budget = 4_000_000;
+  endfunction
+
+  virtual function void configure();
+    host.cq_lg = 8;
+    foreach (host.ring_lg[q]) host.ring_lg[q] = 7;
+  endfunction
+
+  // Submits every job before the doorbells and times from the first doorbell
+  // to the landing of the last record
+  task measure_run(string profile, int unsigned queues, int unsigned per_queue);
+    ev_job jobs[$];
+    longint unsigned start_cycle;
+    longint unsigned end_cycle = 0;
+    real rate;
+    for (int q = 0; q < queues; q++) begin
+      for (int i = 0; i < per_queue; i++) begin
+        ev_job job = encode_job($sformatf("%s_q%0d_%0d", profile, q, i), 16, 3, 64);
+        jobs.push_back(job);
+        host.submit(job, q, 0);
+      end
+    end
+    start_cycle = env.ctrl.cycle;
+    for (int q = 0; q < queues; q++) host.doorbell(q);
+    host.wait_done(budget, $sformatf("%s jobs on %0d queues", profile, queues));
+    foreach (jobs[i]) if (jobs[i].record_cycle > end_cycle) end_cycle = jobs[i].record_cycle;
+    rate = 1000.0 * real'(jobs.size()) / real'(end_cycle - start_cycle);
+    $display(
+        "MEASURE small_jobs_%s_%0dq = %0.2f jobs per 1000 cycles (%0d jobs of (16, 8), 64-byte shards, %0d cycles)",
+        profile, queues, rate, jobs.size(), end_cycle - start_cycle);
+  endtask
+
+  virtual task body();
+    host.setup();
+    mem.set_fast();
+    measure_run("near", 1, jobs_one_queue);
+    measure_run("near", ev_pkg::NumQueues, jobs_per_queue);
+    mem.set_far();
+    measure_run("far", 1, jobs_one_queue / 4);
+    measure_run("far", ev_pkg::NumQueues, jobs_per_queue / 4);
+  endtask
+endclass
+
+// Write-out of the encode_perf workload: beats per cycle while parity streams
+// out, and the length of every write burst
+class ev_write_out_stats extends ev_mem_listener;
+  // Beats closer than this many cycles belong to one write-out run
+  int unsigned run_gap = 16;
+
+  longint unsigned bursts;
+  longint unsigned burst_beats;
+  int unsigned length_count[int unsigned];
+  longint unsigned beats;
+  longint unsigned runs;
+  longint unsigned run_cycles;
+  longint unsigned first_beat;
+  longint unsigned last_beat;
+  protected longint unsigned run_start;
+
+  virtual function void address_accepted(bit is_write, ev_pkg::axi_ax_t ax, longint unsigned cycle);
+    int unsigned length = int'(ax.len) + 1;
+    if (!is_write) return;
+    bursts++;
+    burst_beats += length;
+    if (!length_count.exists(length)) length_count[length] = 0;
+    length_count[length]++;
+  endfunction
+
+  virtual function void write_beat(longint unsigned line, ev_line_t data, ev_strb_t strb,
+                                   logic [1:0] resp, longint unsigned beat_cycle);
+    if (beats == 0) begin
+      first_beat = beat_cycle;
+      run_start = beat_cycle;
+      runs = 1;
+    end else if (beat_cycle > last_beat + run_gap) begin
+      run_cycles += last_beat - run_start + 1;
+      run_start = beat_cycle;
+      runs++;
+    end
+    beats++;
+    last_beat = beat_cycle;
+  endfunction
+
+  function void report();
+    string lengths = "";
+    longint unsigned active = run_cycles + (beats != 0 ? last_beat - run_start + 1 : 0);
+    foreach (length_count[length]) begin
+      lengths = {lengths, $sformatf(" %0d:%0d", length, length_count[length])};
+    end
+    $display(
+        "MEASURE write_out_beats_per_cycle = %0.3f (%0d beats in %0d write-out runs of %0d cycles)",
+        active == 0 ? 0.0 : real'(beats) / real'(active), beats, runs, active);
+    $display("MEASURE write_out_beats_per_cycle_whole_run = %0.3f (cycles %0d to %0d)",
+             last_beat == first_beat ? 0.0 : real'(beats) / real'(last_beat - first_beat + 1),
+             first_beat, last_beat);
+    $display("MEASURE write_burst_mean_length = %0.2f beats over %0d bursts",
+             bursts == 0 ? 0.0 : real'(burst_beats) / real'(bursts), bursts);
+    $display("MEASURE write_burst_lengths (beats:bursts)%s", lengths);
+  endfunction
+endclass
+
+class ev_test_host_write_out extends ev_test_encode_perf;
+  ev_write_out_stats stats;
+
+  function new(ev_env env);
+    super.new(env);
+    name  = "host_write_out";
+    stats = new();
+    mem.listeners.push_back(stats);
+  endfunction
+
+  virtual task body();
+    super.body();
+    stats.report();
+  endtask
+endclass
+
+`include "ev_clock_ctrl.svh"
+`include "ev_tests_power.svh"

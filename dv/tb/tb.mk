@@ -3,8 +3,15 @@
 
 TB_DIR = $(BUILD)/verif
 TB_TIMEOUT = 900
+# RECOVER (4096, 2048) with 4 KiB shards runs about 7.5 million cycles when it meets its target
+TB_TIMEOUT_recover_perf = 3600
 # An elaboration $fatal (an illegal configuration) must stop the build despite -Wno-fatal
 TB_FLAGS = --timescale 1ns/1ps -Idv/tb -Idv/model -Werror-USERFATAL
+# The power tests read the clock enables and unit activity that ev_top feeds to
+# ev_pwr. Each probe is built only when its net is declared in ev_top; a test
+# that needs a missing probe fails and says so.
+TB_FLAGS += $(if $(shell grep -sE 'logic\b.*\bgate_en\b' rtl/top/ev_top.sv),-DEV_TB_GATE_PROBES)
+TB_FLAGS += $(if $(shell grep -sE 'logic\b.*\bunit_active\b' rtl/top/ev_top.sv),-DEV_TB_ACTIVITY_PROBES)
 TB_TOP_FILELIST = rtl/ev_top.f
 TB_MODEL_SRC = dv/model/ev_model_pkg.sv
 TB_IF_SRC = dv/tb/ev_tb_ctrl_if.sv dv/tb/ev_axi_if.sv dv/tb/ev_axil_if.sv
@@ -16,6 +23,11 @@ TB_TESTS = encode_perf encode_4096 encode_shapes encode_random unaligned_page ha
 	zero_chunks all_queues cq_full irq_coalesce abort_busy abort_prefetched read_error \
 	write_error fetch_error reset_traffic invalid_desc global_halt register_rules delta verify \
 	recover repair recover_perf
+TB_TESTS += recover_random recover_sizes recover_half_rate recover_invalid recover_errors \
+	recover_abort recover_reset recover_masked recover_refill delta_errors delta_stopped \
+	verify_bound repair_random repair_beyond repair_limit repair_prefetch repair_stop
+TB_TESTS += power_idle_gating power_quiesce power_wake power_deny power_flush power_race \
+	power_reset host_small_jobs host_write_out
 TB_TEST_RUNS = $(addprefix tb-test-,$(TB_TESTS))
 
 .PHONY: tb-selftest tb-test $(TB_TEST_RUNS)
@@ -57,11 +69,11 @@ TB_KNOWN_FAILURES = dv/tb/known_failures.txt
 
 $(TB_TEST_RUNS): tb-test-%: $(TB_DIR)/top/tb_top $(TB_KNOWN_FAILURES)
 	@log=$(TB_DIR)/$*.log; \
-	timeout $(TB_TIMEOUT) $< $(SIM_RUN_FLAGS) +test=$* > $$log 2>&1; status=$$?; \
+	timeout $(or $(TB_TIMEOUT_$*),$(TB_TIMEOUT)) $< $(SIM_RUN_FLAGS) +test=$* > $$log 2>&1; status=$$?; \
 	grep -E '^(PASS|FAIL|MEASURE)|%Error|%Fatal' $$log | head -20; \
 	grep -E '^ERROR' $$log | head -10; \
 	known=$$(grep -E '^$*( |$$)' $(TB_KNOWN_FAILURES)); \
-	if [ $$status -eq 0 ] && grep -q '^PASS $*$$' $$log; then \
+	if [ $$status -eq 0 ] && grep -qE '^PASS $*( |$$)' $$log; then \
 		if [ -n "$$known" ]; then echo "tb-test-$*: unexpected pass, listed as: $$known"; exit 1; fi; \
 	elif [ -n "$$known" ]; then \
 		echo "tb-test-$*: known failure ($$known)"; \
@@ -118,7 +130,7 @@ define sweep_run
 		echo "FAIL build failed, $$(grep -m1 -E '%Error|%Fatal|missing' $$dir/build.log)" > $$result; \
 	else \
 		timeout $(TB_TIMEOUT) $$dir/tb_top $(SIM_RUN_FLAGS) +test=$(2) > $$log 2>&1; status=$$?; \
-		if [ $$status -eq 0 ] && grep -q '^PASS $(2)$$' $$log; then echo "PASS" > $$result; \
+		if [ $$status -eq 0 ] && grep -qE '^PASS $(2)( |$$)' $$log; then echo "PASS" > $$result; \
 		else echo "FAIL exit $$status, $$(grep -m1 -E '^ERROR|%Error|%Fatal' $$log)" > $$result; fi; \
 	fi; \
 	echo "sweep-$(1)-$(2): $$(cat $$result)"

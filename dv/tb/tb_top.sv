@@ -57,10 +57,28 @@ module tb_top;
     );
   end
 
+  // Free clock, and the engine's clock as the clock controller gates it. The
+  // stop request is taken in the low phase, so a stop or restart set just after a
+  // rising edge removes or restores the next edge. Both clocks come from one timed
+  // process rather than a gate on clk, because Verilator schedules a clock derived
+  // by logic very slowly on the full design. The memory and the register driver
+  // stay on the free clock.
   logic clk = 1'b0;
-  always #(ClockPeriod / 2) clk = ~clk;
+  logic engine_clk = 1'b0;
+  logic clock_run = 1'b1;
 
   ev_tb_ctrl_if ctrl (.clk_i(clk));
+
+  always begin
+    #(ClockPeriod / 2);
+    clk = 1'b1;
+    if (clock_run) engine_clk = 1'b1;
+    #(ClockPeriod / 2);
+    clk = 1'b0;
+    engine_clk = 1'b0;
+    clock_run = !ctrl.clock_stop;
+  end
+  assign ctrl.engine_clk = engine_clk;
   ev_axi_if axi (
       .clk_i (clk),
       .rst_ni(ctrl.rst_ni)
@@ -77,7 +95,7 @@ module tb_top;
       .axi_req_t (ev_pkg::axi_req_t),
       .axi_rsp_t (ev_pkg::axi_rsp_t)
   ) u_dut (
-      .clk_i       (clk),
+      .clk_i       (engine_clk),
       .rst_ni      (ctrl.rst_ni),
       .test_en_i   (ctrl.test_en),
       .s_axil_req_i(lite.req),
@@ -105,26 +123,44 @@ module tb_top;
   assign ctrl.pbuf_reads = u_dut.u_seq.count_pbuf_reads_o;
 `endif
 
+  // Clock enables and unit activity, read from the nets that feed ev_pwr
+`ifdef EV_TB_GATE_PROBES
+  assign ctrl.gate_probes_present = 1'b1;
+  assign ctrl.gate_en = ev_pkg::NumGates'(u_dut.gate_en);
+`else
+  assign ctrl.gate_probes_present = 1'b0;
+  assign ctrl.gate_en = '0;
+`endif
+`ifdef EV_TB_ACTIVITY_PROBES
+  assign ctrl.activity_probes_present = 1'b1;
+  assign ctrl.unit_active = ev_pkg::NumGates'(u_dut.unit_active);
+`else
+  assign ctrl.activity_probes_present = 1'b0;
+  assign ctrl.unit_active = '0;
+`endif
+
   initial begin
     string test_name;
     ev_env env;
     ev_test_base test;
 
-    ctrl.rst_ni  = 1'b0;
+    ctrl.rst_ni = 1'b0;
     ctrl.test_en = 1'b0;
-    ctrl.qreqn   = 1'b1;
+    ctrl.qreqn = 1'b1;
+    ctrl.clock_stop = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "tb_top: give the test with +test=NAME");
     if ($test$plusargs("verbose")) ev_tb_log::verbose = 1;
     env = new(ctrl, axi, lite);
     env.model.configure(Cfg);
     ev_tb_sweep_pkg::build_cfg = Cfg;
     test = create_test(test_name, env);
+    if (test == null) test = create_power_host_test(test_name, env);
     if (test == null) test = ev_tb_sweep_pkg::create_sweep_test(test_name, env);
     if (test == null) $fatal(1, "tb_top: no test named %s", test_name);
 
     test.run();
     if (ev_tb_log::errors != 0) $fatal(1, "FAIL %s: %0d errors", test_name, ev_tb_log::errors);
-    $display("PASS %s", test_name);
+    $display("PASS %s%s", test_name, (env.pass_note == "") ? "" : {" ", env.pass_note});
     $finish;
   end
 endmodule

@@ -1,0 +1,348 @@
+// REPAIR tests
+
+virtual class ev_repair_test extends ev_decode_test;
+  function new(ev_env env, string name);
+    super.new(env, name, ev_pkg::OpRepair);
+  endfunction
+
+  // Where the errors of a stripe sit: all in one column, each bad shard in a
+  // few columns of the first tile, or every bad shard in every column of a tile
+  typedef enum int {
+    SpreadOneColumn,
+    SpreadSomeColumns,
+    SpreadWholeTile
+  } spread_e;
+
+  function int unsigned tile_columns(ev_job job);
+    int unsigned tile = model.half_symbols >> ev_job_model::lg_ceil(job.n);
+    return (tile < model.shard_symbols(job)) ? tile : model.shard_symbols(job);
+  endfunction
+
+  // Corrupts the shards, from column first on, as the spread says
+  function void plant(ev_job job, const ref int unsigned shards[$], input spread_e spread,
+                      input int unsigned first = 0);
+    int unsigned width = tile_columns(job);
+    int unsigned symbols = model.shard_symbols(job);
+    int unsigned column = first + $urandom_range(width - 1, 0);
+    foreach (shards[s]) begin
+      case (spread)
+        SpreadOneColumn: corrupt_symbol(job, shards[s], column);
+        SpreadSomeColumns: begin
+          int unsigned count = $urandom_range(3, 1);
+          for (int unsigned c = 0; c < count; c++) begin
+            corrupt_symbol(job, shards[s], first + $urandom_range(width - 1, 0));
+          end
+        end
+        default: begin
+          for (int unsigned c = first; c < first + width && c < symbols; c++) begin
+            corrupt_symbol(job, shards[s], c);
+          end
+        end
+      endcase
+    end
+  endfunction
+
+  // e bad shards outside the f erased ones
+  function void pick_errors(ev_job job, int unsigned e, ref int unsigned shards[$]);
+    int unsigned pool[$];
+    for (int unsigned i = 0; i < job.n; i++) if (!job.erased[i]) pool.push_back(i);
+    pool.shuffle();
+    shards.delete();
+    for (int unsigned i = 0; i < e; i++) shards.push_back(pool[i]);
+  endfunction
+endclass
+
+// Two directed cases: 2e + f = n - k with a solve limit of 1, and two bad
+// shards in different columns of one tile at T = 8 with a solve limit of 1
+class ev_test_repair extends ev_repair_test;
+  function new(ev_env env);
+    super.new(env, "repair");
+  endfunction
+
+  virtual task body();
+    ev_job on_bound;
+    ev_job two_columns;
+    int unsigned planted_on_bound[$];
+    int unsigned planted_two[$];
+    int unsigned chosen[$];
+    start_host();
+
+    on_bound = stripe_job("repair_on_bound", ev_pkg::OpRepair, 64, 4, 256);
+    chosen   = '{5, 50};
+    erase_shards(on_bound, chosen);
+    for (int e = 0; e < 7; e++) begin
+      corrupt_symbol(on_bound, 8 * e + 3, 3 * e);
+      planted_on_bound.push_back(8 * e + 3);
+    end
+    on_bound.solve_limit = 1;
+    host.submit(on_bound, 0);
+
+    two_columns = stripe_job("repair_two_columns", ev_pkg::OpRepair, 32, 3, 128);
+    corrupt_symbol(two_columns, 4, 0);
+    corrupt_symbol(two_columns, 20, 9);
+    planted_two = '{4, 20};
+    two_columns.solve_limit = 1;
+    host.submit(two_columns, 1);
+    host.wait_done(budget);
+
+    expect_repaired(on_bound, planted_on_bound);
+    expect_repaired(two_columns, planted_two);
+  endtask
+endclass
+
+// Random stripes with 2e + f <= n - k, half of them on the bound, over codes
+// up to (1024, 768), with every spread of the errors
+class ev_test_repair_random extends ev_repair_test;
+  int unsigned rounds = 2;
+
+  function new(ev_env env);
+    super.new(env, "repair_random");
+    budget = 6_000_000;
+  endfunction
+
+  virtual function void configure();
+    mem.set_backpressure(70);
+    void'($value$plusargs("rounds=%d", rounds));
+  endfunction
+
+  virtual task body();
+    ev_job jobs[$];
+    int unsigned planted[$][$];
+    int unsigned shapes[5][4] = '{
+        '{16, 3, 24, 4},
+        '{24, 3, 40, 4},
+        '{64, 4, 96, 8},
+        '{128, 5, 300, 8},
+        '{1024, 8, 260, 6}
+    };
+    start_host();
+    for (int unsigned round = 0; round < rounds; round++) begin
+      foreach (shapes[s]) begin
+        for (int spread = SpreadOneColumn; spread <= SpreadWholeTile; spread++) begin
+          spread_e kind = spread_e'(spread);
+          int unsigned n = shapes[s][0];
+          int unsigned t = 1 << shapes[s][1];
+          int unsigned on_bound = $urandom_range(1, 0);
+          int unsigned e = $urandom_range(shapes[s][3], 1);
+          int unsigned f;
+          int unsigned chosen[$];
+          int unsigned shards[$];
+          ev_job job;
+          if (2 * e > t) e = t / 2;
+          f = on_bound ? t - 2 * e : $urandom_range(t - 2 * e, 0);
+          job = stripe_job(
+              $sformatf(
+                  "r%0d_%0d_%0d_%s", round, n, t, kind.name()
+              ),
+              ev_pkg::OpRepair,
+              n,
+              shapes[s][1],
+              2 * shapes[s][2],
+              round[0]
+          );
+          if (f != 0) begin
+            pick(0, n - 1, f, chosen);
+            erase_shards(job, chosen);
+          end
+          pick_errors(job, e, shards);
+          plant(job, shards, kind);
+          job.solve_limit = 8'($urandom_range(2, 0));
+          ev_tb_log::debug(name, $sformatf("%s: f %0d, e %0d", job.name, f, e));
+          host.submit(job, $urandom_range(ev_pkg::NumQueues - 1, 0));
+          jobs.push_back(job);
+          planted.push_back(shards);
+        end
+      end
+    end
+    host.wait_done(budget);
+    foreach (jobs[i]) expect_repaired(jobs[i], planted[i]);
+  endtask
+endclass
+
+// One to three errors beyond the bound: corrected, another codeword or
+// FAILED, never a written non-codeword and never a later tile touched
+class ev_test_repair_beyond extends ev_repair_test;
+  function new(ev_env env);
+    super.new(env, "repair_beyond");
+    budget = 6_000_000;
+  endfunction
+
+  virtual task body();
+    ev_job jobs[$];
+    int unsigned counts[ev_pkg::cpl_status_e];
+    start_host();
+
+    // Small codes, one tile
+    for (int i = 0; i < 12; i++) begin
+      int unsigned shape = i % 3;
+      int unsigned n = (shape == 0) ? 16 : (shape == 1) ? 24 : 64;
+      int unsigned lg_t = (shape == 2) ? 5 : 3;
+      int unsigned t = 1 << lg_t;
+      int unsigned over = $urandom_range(3, 1);
+      int unsigned e = $urandom_range((t + over) / 2, 1);
+      int unsigned f = (t + over > 2 * e) ? t + over - 2 * e : 0;
+      int unsigned chosen[$];
+      int unsigned shards[$];
+      ev_job job;
+      if (f > t) f = t;
+      job = stripe_job($sformatf("small%0d_%0d", i, n), ev_pkg::OpRepair, n, lg_t, 16);
+      if (f != 0) begin
+        pick(0, n - 1, f, chosen);
+        erase_shards(job, chosen);
+      end
+      pick_errors(job, e, shards);
+      plant(job, shards, spread_e'(i % 3));
+      host.submit(job, i % ev_pkg::NumQueues);
+      jobs.push_back(job);
+    end
+
+    // Three tiles of 512 columns: tile 0 within the bound, tile 1 beyond it
+    for (int i = 0; i < 3; i++) begin
+      int unsigned chosen[$];
+      int unsigned shards[$];
+      ev_job job = stripe_job($sformatf("tiles%0d", i), ev_pkg::OpRepair, 256, 6, 3072);
+      pick(0, 255, 50, chosen);
+      erase_shards(job, chosen);
+      pick_errors(job, 8 + i, shards);
+      plant(job, shards, spread_e'(i), 512);
+      host.submit(job, 5 + i);
+      jobs.push_back(job);
+    end
+    host.wait_done(budget);
+
+    foreach (jobs[i]) begin
+      if (jobs[i].done) counts[jobs[i].seen_status]++;
+    end
+    foreach (counts[status]) begin
+      ev_tb_log::info(name, $sformatf("%0d stripes %s", counts[status], status.name()));
+    end
+  endtask
+endclass
+
+// The solve limit: five bad shards in five columns at T = 8 need five solves
+// (beyond the bound), so the raised limit of four fails and a limit of five passes
+class ev_test_repair_limit extends ev_repair_test;
+  function new(ev_env env);
+    super.new(env, "repair_limit");
+  endfunction
+
+  virtual task body();
+    ev_job limited;
+    ev_job enough;
+    int unsigned shards[$];
+    start_host();
+
+    limited = stripe_job("limit_raised", ev_pkg::OpRepair, 16, 3, 64);
+    pick(0, 15, 5, shards);
+    foreach (shards[s]) corrupt_symbol(limited, shards[s], 3 * s + 1);
+    limited.solve_limit = 0;
+    host.submit(limited, 0);
+
+    enough = stripe_job("limit_enough", ev_pkg::OpRepair, 16, 3, 64);
+    foreach (shards[s]) corrupt_symbol(enough, shards[s], 3 * s + 1);
+    enough.solve_limit = 5;
+    host.submit(enough, 1);
+    host.wait_done(budget);
+
+    if (!built) return;
+    check_outcome(limited, ev_pkg::CplFailed, 0);
+    if (limited.record.solves != 4) begin
+      ev_tb_log::error(
+          name, $sformatf(
+          "%s used %0d solves, the raised limit is 4", limited.name, limited.record.solves));
+    end
+    expect_repaired(enough, shards);
+  endtask
+endclass
+
+// B grows in tile 1 while tile 2 is prefetched in the other half and tile 0's
+// rows are still being written out (slow write responses); the located shards
+// are also bad in tile 2, which must be decoded without them
+class ev_test_repair_prefetch extends ev_repair_test;
+  function new(ev_env env);
+    super.new(env, "repair_prefetch");
+    budget = 4_000_000;
+  endfunction
+
+  virtual function void configure();
+    mem.read_latency_min  = 20;
+    mem.read_latency_max  = 60;
+    mem.write_latency_min = 300;
+    mem.write_latency_max = 400;
+    mem.set_backpressure(80);
+  endfunction
+
+  virtual task body();
+    int unsigned chosen[$];
+    int unsigned shards[$];
+    ev_job job;
+    start_host();
+
+    // Tiles of 512 columns, four of them
+    job = stripe_job("prefetch", ev_pkg::OpRepair, 256, 6, 4096);
+    pick(0, 255, 20, chosen);
+    erase_shards(job, chosen);
+    pick_errors(job, 5, shards);
+    plant(job, shards, SpreadSomeColumns, 512);
+    plant(job, shards, SpreadOneColumn, 1024);
+    host.submit(job, 0);
+    host.wait_done(budget);
+    expect_repaired(job, shards);
+  endtask
+endclass
+
+// Abort and reset while the engine solves: 128 bad shards in the only column
+// of a (1024, 768) stripe, so that nearly all of the job is one long solve
+class ev_test_repair_stop extends ev_repair_test;
+  function new(ev_env env);
+    super.new(env, "repair_stop");
+    budget = 4_000_000;
+  endfunction
+
+  virtual function void configure();
+    mem.set_backpressure(90);
+  endfunction
+
+  function ev_job solving_job(string job_name, int unsigned errors);
+    int unsigned shards[$];
+    ev_job job = stripe_job(job_name, ev_pkg::OpRepair, 1024, 8, 2);
+    pick(0, 1023, errors, shards);
+    foreach (shards[s]) corrupt_symbol(job, shards[s], 0);
+    return job;
+  endfunction
+
+  virtual task body();
+    ev_job aborted;
+    ev_job cut;
+    ev_job after;
+    longint unsigned beats;
+    start_host();
+    aborted = solving_job("abort_in_solve", 128);
+    cut = solving_job("reset_in_solve", 128);
+    if (!built) begin
+      host.submit(aborted, 0);
+      host.submit(cut, 1);
+      host.wait_done(budget);
+      return;
+    end
+
+    beats = mem.read_beats;
+    host.submit(aborted, 0);
+    wait_computing(aborted, beats, 1_000_000);
+    env.wait_cycles(30_000);
+    abort_job(aborted);
+    host.wait_done(budget);
+    check_outcome(aborted, ev_pkg::CplAborted, 0);
+
+    beats = mem.read_beats;
+    host.submit(cut, 1);
+    wait_computing(cut, beats, 1_000_000);
+    env.wait_cycles(30_000);
+    reset_engine();
+    if (cut.done) ev_tb_log::error(name, "the REPAIR finished before the reset");
+
+    after = solving_job("after_reset", 6);
+    host.submit(after, 1);
+    host.wait_done(budget);
+  endtask
+endclass
