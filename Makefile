@@ -5,11 +5,23 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
 
-# Simulation builds: assertions on, random initial state, no host tuning
+# Simulation builds: assertions on, random initial state, no host tuning. The code that
+# runs every cycle is compiled at -O1 and the construction and initial code at -O0, which
+# halves the compile of a large model and leaves its run time about the same.
 VERILATOR_SIM = $(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	-CFLAGS -O1
+	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
 SIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+1
+
+# Verilator's C++ compiles go through ccache when it is installed. The runtime library is
+# then compiled once for all models, and a model rebuilt with a one-line change (a mutant
+# copy) only compiles the files that differ.
+ifeq ($(origin OBJCACHE),undefined)
+OBJCACHE := $(if $(shell command -v ccache),ccache)
+endif
+export OBJCACHE
+# The cache lives in the build folder, so a machine without a home folder works too
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 TEST_TARGETS :=
 LINT_TARGETS :=

@@ -9,13 +9,23 @@ builds come from the one configuration struct, the one flow configuration
 * The full-size design, ``ev_top`` at ``ev_pkg::EvCfgDefault`` (16 lanes, n up to
   4,096), is synthesized and timed at both corners.
 * The layout build, ``ev_top_layout``, is ``ev_top`` at ``ev_pkg::EvCfgLayout``
-  (4 lanes, n up to 256, halves of 4,096 symbols). ``make pnr`` takes it through
-  the whole flow, from synthesis to a routed and extracted design.
+  (4 lanes, n up to 256, halves of 4,096 symbols). It is too large to lay out whole,
+  so it is laid out in parts (see Layout partition).
 
 Every RAM sits behind ``ev_ram_1p``. With ``EV_ASAP7_MACROS`` defined, which the flow
 always does, a RAM of 1,024 bits or more is tiled onto the platform's
-``fakeram_512x8`` or ``fakeram_256x64`` macros. The flow refuses any other inferred
-memory over 4,096 bits, so a large flop array cannot slip through.
+``fakeram_512x8`` or ``fakeram_256x64`` macros. The flow refuses an inferred memory over
+4,096 bits. A packed vector is not a memory to the flow, though, so the large flop arrays
+are listed by hand below (see Flop arrays).
+
+Every clock gate sits behind ``ev_clock_gate``. With ``EV_ASAP7_CELLS`` defined, which
+the flow also always does, the wrapper places the platform's integrated clock gate
+``ICGx1_ASAP7_75t_R`` (enable on ``ENA``, test enable on ``SE``). The tools then see a
+real clock-gating cell, time its enable against the clock and let clock tree synthesis
+build the gated trees behind it. Simulation and the structural checks keep the
+behavioural latch model. ``make lint-top-asap7`` lints the layout build with both
+defines and the simulation models of the macros and the clock gate
+(``rtl/common/asap7/ev_asap7_sim.f``).
 
 Running the flow
 ----------------
@@ -37,11 +47,19 @@ a step of the flow that stops.
        summary. Fails on a negative setup or hold slack.
    * - ``make synth-unit-UNIT``
      - The same for one unit alone (``xform``, ``spad``, ``seq``, ``rdma``,
-       ``wdma``, ``csr``, ``twid``). The unit's lint top gives it the struct types of
-       the default build.
+       ``wdma``, ``csr``, ``twid``, ``pwr``, ``loc``, ``kes``, ``fix``). The unit's
+       lint top gives it the struct types of the default build.
+   * - ``make synth-part-PART``
+     - Cuts one part of the layout build out (see Layout partition), synthesizes and
+       times it at both corners, and prints its size.
+   * - ``make pnr-part-PART``
+     - Takes one part through the whole flow to a routed design, then times it with
+       extracted parasitics and checks it like ``make pnr-report``.
+   * - ``make synth-parts``, ``make pnr-parts``
+     - Every part in turn.
    * - ``make pnr``
-     - Runs the layout build through the flow to the final routed design, then
-       ``make pnr-report``.
+     - Runs the whole layout build through the flow, then ``make pnr-report``. It is
+       kept for reference, since the build is over the size that lays out.
    * - ``make pnr-report``
      - Times the routed layout build with extracted parasitics and checks it. Fails
        on an unrouted net, a router DRC violation, or a negative setup or hold slack
@@ -57,7 +75,11 @@ Synthesis reads the RTL with the slang frontend and ``SYNTH_ARGS = -noabc``, so 
 maps the whole design once, with the speed script at the slow corner. The platform's
 adder map is switched off (an empty ``ADDER_MAP_FILE``) because it places HAxp5 half
 adders, which the platform otherwise keeps out of the design. Macros get a 2 um
-halo, and ``GDS_ALLOW_EMPTY`` covers the fakeram macros, which have no layout.
+halo, and ``GDS_ALLOW_EMPTY`` covers the fakeram macros, which have no layout. The
+power grid (``syn/pdn.tcl``) is the platform's with the M5 straps at a 2.16 um pitch
+instead of 5.4 um. A ``fakeram_512x8`` is 4.18 um wide, and at the platform pitch one
+can sit between two M5 straps, where its M4 power rails get no via and the grid step
+stops (see Layout build).
 
 .. list-table::
    :header-rows: 1
@@ -208,6 +230,30 @@ them.
      - 96
      - 1,701
      - 47
+   * - ``synth-unit-pwr``
+     - 339
+     - 0
+     - 50
+     - 837
+     - 2,466
+     - 78
+     - 985
+     - 37
+   * - ``synth-unit-fix``
+     - 106,010
+     - 0
+     - 11,351
+     - 968
+     - 1,809
+     - 89
+     - 1,044
+     - 41
+
+The ``synth-unit-pwr`` and ``synth-unit-fix`` rows are from later runs than the
+others, which predate the decode units and ev_pwr. ev_fix is large at the default
+build because it holds the whole scratchpad request for three stages and has a GF
+multiplier for every symbol of an access. ``synth-unit-loc`` and
+``synth-unit-kes`` exist but have no figures yet (see What has not been run).
 
 Every unit and the full-size design meet 360 MHz at both corners after synthesis.
 The worst path of ``ev_top`` is the 64-bit descriptor-fetch address add in
@@ -223,28 +269,297 @@ Layout build
 
 The layout build synthesizes to 214,072 cells (228,688 after the flow's buffering),
 36,382 flops and 49 macros (48 ``fakeram_512x8`` and one ``fakeram_256x64``), with
-38,663 um^2 of cells and macros. The floorplan is a 315.6 um square at 40 %
-utilization. That is more than five times the 40,000 cells past which a block is
-laid out at reduced sizes or unit by unit, and most of it does not shrink with the
-lane count. The 512-bit AXI beat sets the size of the DMA FIFOs and
-realigners and of the two block buffers in the transposer of ``ev_xform`` (8,192 of
-its 11,111 flops).
+38,663 um^2 of cells and macros. That is more than five times the 40,000 cells past
+which a block is laid out in parts, and most of it does not shrink with the lane count.
+The 512-bit AXI beat sets the size of the DMA FIFOs and realigners and of the two block
+buffers in the transposer of ``ev_xform`` (8,192 of its 11,111 flops).
 
-One run of ``make pnr`` was made with ``SYNTH_MEMORY_MAX_BITS=8192`` (see above). It
-completed synthesis, floorplan, macro placement, global placement and resizing, and
-then detailed placement failed. The macro placer had packed the macros against the
-die edge, where the AXI ports place about 1,750 pins, and 79 port cells were trapped
-behind them. The configuration now keeps macros off the edge
-(``RTLMP_BOUNDARY_WT = 0``), and a second run was started from the floorplan. It has
-not reached routing, so ``make pnr`` has no passing result, and none of its figures
-(routed nets, router DRC, slack with extracted parasitics) exists yet.
+Two runs of ``make pnr`` on the whole layout build have been made. The first, with
+``SYNTH_MEMORY_MAX_BITS=8192``, stopped in detailed placement, because the macro placer
+had packed the macros against the die edge, where the AXI ports place about 1,750
+pins, and 79 port cells were trapped behind them. The configuration now keeps macros
+off the edge (``RTLMP_BOUNDARY_WT = 0``). The second run, with ``SYN_THREADS=2``,
+synthesized 215,826 cells and
+completed the floorplan (39,569 um^2 of cells at 41 % utilization, worst setup slack
+still -2,612 ps after the floorplan's timing repair, with 14,594 endpoints failing,
+which is the unbuffered reset net at that stage), macro placement and tap cells. The
+power grid step then stopped with PDN-0233, because the macro grid of one parity-buffer
+``fakeram_512x8`` held no shapes or vias. That is the strap pitch problem that
+``syn/pdn.tcl`` now fixes (see Flow settings). The run took about 45 minutes to that
+point. No run of the whole build has reached placement of the standard cells since, and
+none will be started, since it is over the size that lays out.
+
+Layout partition
+----------------
+
+The layout build is laid out in parts of at most about 40,000 cells, all from the one
+configuration (``EvCfgLayout``), the one flow configuration and the one SDC. A unit is
+a part on its own when it fits, and a unit that does not is split into its largest
+submodules and the rest. ev_pwr and the clock gates stay with the top-level logic. The
+list is ``PNR_PARTS`` in ``syn/synth.mk``, each part a name and an instance path.
+
+``syn/partition.tcl`` cuts a part out of the elaborated ``ev_top_layout``. It keeps
+every part as a module of its own, flattens the chosen one, and turns each part nested
+inside it into ports (Yosys ``expose -evert``). For example, the ``rdma`` part is
+``u_top.u_rdma`` with ``u_ret`` and ``u_align`` removed and their connections made
+ports of it. The part is written out as elaborated RTL and then goes through the whole
+flow like any design. The SDC gives every port of every part the same budgets as the
+ports of the block (30 % of the cycle outside, as maximum input and output delay, 5 %
+minimum input delay). Note that this does not make a path across a cut safe. Each side
+may use 70 % of the cycle, so the two halves of a path between parts can add up to more
+than a cycle. Such a path is safe when one side is little more than a flop, and it has
+to be checked when the parts are assembled, which is not done yet. Half the cycle on
+each side of the ports between parts would guarantee it, and is not applied.
+
+The cells below are after synthesis and the pre-placement buffering of
+``make synth-part-PART``, on the RTL as committed before the decode units. ``loc``,
+``kes`` and ``fix`` are therefore not in the table yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 34 12 8 12 14
+
+   * - Part
+     - Instance
+     - Cells
+     - Macros
+     - WC setup (ps)
+     - WC setup, reg to reg (ps)
+   * - ``top``
+     - ``ev_top_layout`` less the parts
+     - 8,047
+     - 0
+     - 513
+     - 2,582
+   * - ``csr``
+     - ``u_top.u_csr``
+     - 32,377
+     - 0
+     - 954
+     - 1,642
+   * - ``spad``
+     - ``u_top.u_spad``
+     - 30,997
+     - 32
+     - 628
+     - 1,746
+   * - ``seq``
+     - ``u_top.u_seq``
+     - 13,246
+     - 16
+     - 1,274
+     - 2,039
+   * - ``twid``
+     - ``u_top.u_twid``
+     - 5,948
+     - 0
+     - 1,556
+     - 2,087
+   * - ``xform``
+     - ``u_top.u_xform`` less the transposer
+     - 22,836
+     - 0
+     - 522
+     - 1,915
+   * - ``xform_transpose``
+     - ``u_top.u_xform.u_transpose``
+     - 50,523
+     - 0
+     - 1,374
+     - 2,105
+   * - ``rdma``
+     - ``u_top.u_rdma`` less ret and align
+     - 32,667
+     - 1
+     - 522
+     - 1,260
+   * - ``rdma_ret``
+     - ``u_top.u_rdma.u_ret``
+     - 14,526
+     - 0
+     - 800
+     - 1,904
+   * - ``rdma_align``
+     - ``u_top.u_rdma.u_align``
+     - 10,209
+     - 0
+     - 600
+     - 1,985
+   * - ``wdma``
+     - ``u_top.u_wdma`` less addr
+     - 37,349
+     - 0
+     - 522
+     - 1,604
+   * - ``wdma_addr``
+     - ``u_top.u_wdma.u_addr``
+     - 15,312
+     - 0
+     - 738
+     - 1,942
+
+The decode units were synthesized the same way from the working tree, with ev_loc,
+ev_kes, ev_fix and ev_pwr in ev_top. The ``fix`` part has 14,998 cells and the ``kes``
+part 40,383 cells with 16 macros, right at the limit, because ev_kes is sized by
+``kes_max_t``, which the layout build keeps at 256. ev_loc whole is 105,886 cells with 64
+macros, far over the limit, so it is split further. Attributing the cells of its
+synthesized netlist to its submodules gives the Forney table 23,300 cells, the store
+19,700 and the 64 macros, the coset table 11,900, the derivative 9,800, the Forney
+unit 5,800 and the rest about 25,000. Each of those five submodules is a part of its
+own (``loc_forney_table`` and so on). The ``loc`` part that remains synthesizes to
+19,633 cells, ``loc_forney_table`` 27,586 and ``loc_store`` 28,916 with the 64
+macros. ``loc_scale_table``, ``loc_deriv`` and ``loc_forney`` have not been
+synthesized as parts. The two tables are banked into eight ``ev_ram_1p`` each, and in
+the layout build every bank is below the wrapper's 1,024-bit macro threshold (the
+Forney table has 256 rows of 16 bits, 512 bits a bank), so they are flops with their
+read multiplexers (4,249 and 2,201 flops).
+
+The parts of the table add up to more than the whole build they came from (274,037
+cells against 228,688),
+because nothing is optimized across a cut. A constant tied at the top level, for
+example, no longer reaches the logic it fed.
+
+The worst setup figures of 513 to 522 ps, in the parts with a part cut out of them
+(``top``, ``xform``, ``rdma``, ``wdma``), are not data paths. A cut passes the clock on
+through an output port named after the inner part's clock input, and these runs timed
+that port as data. The SDC now leaves every output port named ``*clk_i`` without an
+output delay. Timed again with it, before the pre-placement buffering, the ``xform``
+part's worst setup slack is 870 ps, to an output port of the transposer's interface.
+
+The ``xform_transpose`` part (the transposer of ``ev_xform``) is the one that does not
+fit, at 50,523 cells. Its 8,192-bit block store is a flop array (see Flop arrays),
+and until it moves behind ``ev_ram_1p`` it cannot be laid out within the limit. No part
+has been laid out yet. A trial of the flow on the ``seq`` part (16 ``fakeram_512x8``
+macros) completed the floorplan, macro placement and power grid with ``syn/pdn.tcl``,
+and stopped at the power grid with PDN-0233 when run with the platform's grid, as the
+whole build did. The rest of that layout was not run, because the machine was loaded.
+
+Flop arrays
+-----------
+
+The flow's memory check sees only inferred memories, so a packed array of flops passes
+it. We looked for every register of 4,096 bits or more outside ``ev_ram_1p`` by
+elaborating each unit with Yosys (``EV_ASAP7_MACROS`` defined) and adding up the flop
+bits of each register. Three are found in the default build:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Register
+     - Bits (default, layout)
+     - Why it is in flops
+   * - ``ev_xform_transpose.store_q``
+     - 8,192, 8,192
+     - Written by scatter from every access, one line read per cycle. Its owner
+       decides between a RAM per line and a stated exception.
+   * - ``ev_rdma_ptab.bad_q``, ``located_q``
+     - 4,096 each, 256 each
+     - One bit per row, read whole by other units (``bad_rows_o``).
+   * - ``ev_seq_chunks.live_q``
+     - 4,096, 256
+     - One bit per row, read by the chunk OR trees every cycle.
+
+The row bitmaps are read in parallel, so no RAM fits them, and in the layout build they
+are small. The transposer store is the one that matters for layout. ev_loc, ev_kes and
+ev_fix have none of 4,096 bits or more. The latest ev_wdma did not elaborate when this
+was checked, so only its committed RTL was scanned, which has none.
+
+Continuous integration time
+---------------------------
+
+The CI script runs ``make lint``, ``make test``, ``make elab`` and ``make mutants``,
+which took about 15 minutes against an aim of ten. To see where the time goes, every
+target of ``make test``, ``make lint`` and ``make elab`` of the committed tree was run
+alone, one after the other, with ``JOBS=2``, on a shared machine that was loaded
+throughout, so the user CPU time is the figure to compare. The tests took 2,272 CPU
+seconds, lint and the structural checks about 80. Almost all of it is the C++ compile
+of the Verilator models. Every model takes 20 to 250 CPU seconds to build, and about
+20 of those go to the Verilator runtime library, which each model compiled again. The
+runs are short. All 24 top-level tests together run in about 65 seconds, against 225
+seconds to compile ``tb_top``.
+
+Three changes cut the compile:
+
+* The Makefile sends Verilator's compiles through ccache when it is installed
+  (``OBJCACHE``), and the CI script installs it. The runtime library is compiled once
+  for all models, and a mutant copy recompiles only the files its change touches.
+* The code that runs every cycle stays at ``-O1``, and the construction and initial
+  code is compiled at ``-O0`` (``OPT_SLOW``). This halves the compile of ``tb_top``
+  (225 to 116 CPU seconds), and ``encode_perf`` ran in 31 CPU seconds against 28,
+  which is within the noise of the loaded machine. Everything at ``-O0`` was tried and
+  dropped: the build was 2.5 times faster but ``encode_perf`` ran 11 times slower.
+* The CI script runs lint, tests and structural checks in one ``make -j$(nproc)`` with
+  two compile jobs per model, so the short targets run beside the long builds instead
+  of in phases of their own.
+
+Run the same way, with an empty cache at the start, the tests took 1,497 CPU seconds
+instead of 2,272:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Target
+     - CPU seconds before
+     - CPU seconds after
+   * - ``sweep-ci`` (three builds of ``tb_top``)
+     - 428
+     - 308
+   * - ``tb-test`` (one build, 24 tests)
+     - 295
+     - 167
+   * - ``wdma-unit`` (three builds)
+     - 235
+     - 145
+   * - ``repair-proof``
+     - 227
+     - 141
+   * - ``rdma-unit`` (three builds)
+     - 219
+     - 136
+   * - ``test-seq`` (two builds)
+     - 154
+     - 93
+   * - ``test-xform``
+     - 121
+     - 81
+   * - All test targets
+     - 2,272
+     - 1,497
+
+The mutants gain most. The three ``csr`` mutants took 164 CPU seconds with no cache
+and 23 with the cache the tests had filled.
+
+The CI script itself was not run here, so its new wall time is an estimate. On eight
+cores, about 1,580 CPU seconds of lint, tests and checks take at least 200 seconds,
+and the longest chain (a ``tb_top`` build at two jobs, then the longest top-level
+test) is about two minutes. The mutants add about a minute. That puts the
+whole run near six minutes on a machine of its own, if the cores are kept busy. What
+remains are the four builds of the whole engine (``tb-test`` and three sweep points) at
+about 100 CPU seconds each, and the unit testbenches built once per configuration
+(three each for ev_rdma, ev_wdma and ev_spad, two each for ev_seq and ev_twid), which
+could share a build only if their configuration became a run-time choice in the
+testbenches.
 
 What has not been run
 ---------------------
 
+* No part of the layout partition has been laid out to the end (``make pnr-part-PART``),
+  so no routed figures exist yet. Only the ``seq`` part has been taken through the
+  floorplan and the power grid.
+* The parts are not assembled into one layout, and the budgets between them are the
+  SDC's port budgets, not figures from a placed neighbour.
+* ``xform_transpose`` is over the limit until its store moves into RAM.
+* Three of the five parts split off ev_loc (``loc_scale_table``, ``loc_deriv``,
+  ``loc_forney``) have not been synthesized as parts, and ``kes`` sits at the limit.
+* ``synth-unit-loc`` and ``synth-unit-kes`` have no figures. A run of
+  ``synth-unit-loc`` at the default build was stopped in ABC after 35 minutes, and
+  ``synth-unit-kes`` needs ``ev_gf_mul`` and ``ev_bank_array`` in the ev_kes file list.
+* The new wall time of the CI script was not measured (see Continuous integration
+  time).
 * The gate-level checks are not set up. They are the synthesized netlist passing one
   top-level test, and the netlist leaving reset with every control output known when
   started from X in Icarus (platform ``*RVT*.v`` and ``empty.v`` cell models).
-* ``make pnr`` has not completed, so no routed figures exist yet (see Layout build).
 * Timing after synthesis has no wire model, and hold at that stage is measured with an
   ideal clock, so neither is a sign-off figure.

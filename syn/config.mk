@@ -19,11 +19,19 @@ export VERILOG_FILES = $(call ev_uniq,$(EV_ROOT)/rtl/pkg/ev_pkg.sv $(addprefix $
 	$(filter-out +incdir+%,$(ev_flist_words))) $(EV_EXTRA_FILES))
 export VERILOG_INCLUDE_DIRS = $(call ev_uniq,$(addprefix $(EV_ROOT)/,\
 	$(patsubst +incdir+%,%,$(filter +incdir+%,$(ev_flist_words)))) $(EV_ROOT)/rtl/pkg)
-export VERILOG_DEFINES = -D EV_ASAP7_MACROS
+export VERILOG_DEFINES = -D EV_ASAP7_MACROS -D EV_ASAP7_CELLS
 export SDC_FILE = $(EV_ROOT)/syn/constraints.sdc
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
+
+# A layout partition is elaborated RTL written by syn/partition.tcl, which the built-in
+# Verilog reader takes
+ifneq ($(EV_PART_NETLIST),)
+export VERILOG_FILES = $(EV_PART_NETLIST)
+export VERILOG_INCLUDE_DIRS =
+export SYNTH_HDL_FRONTEND =
+endif
 export SYNTH_ARGS = -noabc
 # The platform adder map places HAxp5 half adders, which the platform otherwise
 # keeps out of the design, so adders are left to the generic mapping and ABC
@@ -47,6 +55,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+export PDN_TCL = $(EV_ROOT)/syn/pdn.tcl
 # Keep the macros off the die edge. The AXI ports put about 1,750 pins around it, and
 # macros packed against the edge trap the port logic behind them, where the detailed
 # placer cannot legalize it.

@@ -15,7 +15,14 @@ set out_max [expr {0.30 * $clk_period}]
 set out_min 0
 
 set data_inputs [all_inputs -no_clocks]
-set data_outputs [all_outputs]
+# A layout part passes the clock on to the parts cut out of it through output ports
+# named after their clock input, which carry the clock and no data
+set data_outputs {}
+foreach port [all_outputs] {
+  if {![string match *clk_i [get_property $port name]]} {
+    lappend data_outputs $port
+  }
+}
 
 set_input_delay -max $in_max -clock clk_i $data_inputs
 set_input_delay -min $in_min -clock clk_i $data_inputs

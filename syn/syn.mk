@@ -3,8 +3,11 @@
 TOP_FILELIST := rtl/ev_top.f
 LAYOUT_TOP_FILES := syn/ev_top_layout.sv
 LINT_WAIVERS := rtl/lint/verilator_waivers.vlt
+# The ASAP7 build: RAM macros and clock-gate cells, with their simulation models
+ASAP7_DEFINES := +define+EV_ASAP7_MACROS +define+EV_ASAP7_CELLS
+ASAP7_MODELS := rtl/common/asap7/ev_asap7_sim.f
 
-.PHONY: lint-top lint-top-layout slang-top slang-top-layout elab-top elab-top-layout
+.PHONY: lint-top lint-top-layout lint-top-asap7 slang-top slang-top-layout elab-top elab-top-layout
 
 lint-top:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(TOP_FILELIST) --top-module ev_top
@@ -14,6 +17,13 @@ lint-top-layout:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(TOP_FILELIST) $(LAYOUT_TOP_FILES) \
 		--top-module ev_top_layout
 	@echo "lint ev_top_layout (verilator -Wall): PASS"
+
+lint-top-asap7:
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(ASAP7_DEFINES) -f $(TOP_FILELIST) -f $(ASAP7_MODELS) \
+		$(LAYOUT_TOP_FILES) --top-module ev_top_layout
+	slang -q -DEV_ASAP7_MACROS -DEV_ASAP7_CELLS -f $(TOP_FILELIST) -f $(ASAP7_MODELS) \
+		$(LAYOUT_TOP_FILES) --top ev_top_layout
+	@echo "lint ev_top_layout, ASAP7 cells and macros (verilator -Wall, slang): PASS"
 
 slang-top:
 	slang -q -f $(TOP_FILELIST) --top ev_top
@@ -29,5 +39,5 @@ elab-top:
 elab-top-layout:
 	syn/elab.sh ev_top_layout $(BUILD)/elab -f $(TOP_FILELIST) $(LAYOUT_TOP_FILES)
 
-LINT_TARGETS += lint-top lint-top-layout slang-top slang-top-layout
+LINT_TARGETS += lint-top lint-top-layout lint-top-asap7 slang-top slang-top-layout
 ELAB_TARGETS += elab-top elab-top-layout

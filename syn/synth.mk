@@ -34,7 +34,7 @@ synth: syn-tools
 	$(SYN_CHECK) synth $(SYN_TOP_SUMMARY)
 
 # Units alone, through the lint tops that give them the struct types of the default build
-SYN_UNITS := xform spad seq rdma wdma csr twid
+SYN_UNITS := xform spad seq rdma wdma csr twid pwr loc kes fix
 SYN_UNIT_TOP_xform := ev_xform_lint_top
 SYN_UNIT_TOP_spad := ev_spad_lint
 SYN_UNIT_TOP_seq := ev_seq_lint_top
@@ -42,6 +42,10 @@ SYN_UNIT_TOP_rdma := ev_rdma_lint
 SYN_UNIT_TOP_wdma := ev_wdma_lint
 SYN_UNIT_TOP_csr := ev_csr
 SYN_UNIT_TOP_twid := ev_twid_lint
+SYN_UNIT_TOP_pwr := ev_pwr
+SYN_UNIT_TOP_loc := ev_loc_lint_top
+SYN_UNIT_TOP_kes := ev_kes_lint_top
+SYN_UNIT_TOP_fix := ev_fix_lint_top
 SYN_UNIT_EXTRA_xform := dv/unit/xform/ev_xform_lint_top.sv
 SYN_UNIT_EXTRA_spad := dv/unit/spad/ev_spad_lint.sv
 SYN_UNIT_EXTRA_seq := dv/unit/seq/ev_seq_lint_top.sv
@@ -49,6 +53,10 @@ SYN_UNIT_EXTRA_rdma := dv/unit/rdma/ev_dma_tb_pkg.sv dv/unit/rdma/ev_rdma_lint.s
 SYN_UNIT_EXTRA_wdma := dv/unit/rdma/ev_dma_tb_pkg.sv dv/unit/wdma/ev_wdma_lint.sv
 SYN_UNIT_EXTRA_csr :=
 SYN_UNIT_EXTRA_twid := dv/unit/twid/ev_twid_lint.sv
+SYN_UNIT_EXTRA_pwr :=
+SYN_UNIT_EXTRA_loc := dv/unit/loc/ev_loc_lint_top.sv
+SYN_UNIT_EXTRA_kes := dv/unit/kes/ev_kes_lint_top.sv
+SYN_UNIT_EXTRA_fix := dv/unit/fix/ev_fix_lint_top.sv
 
 syn_unit_summary = $(SYN_BUILD)/unit/reports/asap7/$(SYN_UNIT_TOP_$1)/base/ev_summary_synth.txt
 syn_unit_args = WORK_HOME=$(SYN_BUILD)/unit DESIGN_NAME=$(SYN_UNIT_TOP_$1) \
@@ -77,3 +85,58 @@ pnr-report: syn-tools
 	EV_STAGE=final $(ORFS_MAKE) $(SYN_LAYOUT_ARGS) RUN_SCRIPT=$(SYN_TIMING) \
 		RUN_LOG_NAME_STEM=ev_timing_final run
 	$(SYN_CHECK) pnr $(SYN_LAYOUT_SUMMARY) unrouted_nets drc_errors
+
+# Layout partition. The layout build is laid out in parts of at most about 40,000 cells:
+# each unit alone, and a unit over that limit as its largest submodule plus the rest.
+# ev_pwr and the clock gates stay with the top-level logic.
+# syn/partition.tcl cuts a part out of ev_top_layout with the parts nested in it turned
+# into ports, and the part then goes through the whole flow with the one SDC.
+PNR_PARTS ?= top:. csr:u_top.u_csr spad:u_top.u_spad seq:u_top.u_seq twid:u_top.u_twid \
+	xform:u_top.u_xform xform_transpose:u_top.u_xform.u_transpose \
+	rdma:u_top.u_rdma rdma_ret:u_top.u_rdma.u_ret rdma_align:u_top.u_rdma.u_align \
+	wdma:u_top.u_wdma wdma_addr:u_top.u_wdma.u_addr \
+	loc:u_top.u_loc loc_store:u_top.u_loc.u_store loc_scale_table:u_top.u_loc.u_scale_table \
+	loc_forney_table:u_top.u_loc.u_forney_table loc_deriv:u_top.u_loc.u_deriv \
+	loc_forney:u_top.u_loc.u_forney kes:u_top.u_kes fix:u_top.u_fix
+PNR_PART_NAMES := $(foreach part,$(PNR_PARTS),$(firstword $(subst :, ,$(part))))
+PNR_PART_DIR = $(SYN_BUILD)/part
+SYN_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PNR_PART_LIBS = $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(SYN_LIB_DIR)/fakeram_512x8.lib $(SYN_LIB_DIR)/fakeram_256x64.lib
+PNR_PART_SLANG = -D SYNTHESIS -D EV_ASAP7_MACROS -D EV_ASAP7_CELLS --compat=vcs -I rtl/pkg \
+	$(filter-out +incdir+%,$(shell sed -e 's#//.*##' $(TOP_FILELIST))) $(LAYOUT_TOP_FILES)
+
+pnr_part_netlist = $(PNR_PART_DIR)/ev_part_$1.v
+pnr_part_args = WORK_HOME=$(PNR_PART_DIR)/$1 DESIGN_NAME=ev_part_$1 \
+	EV_PART_NETLIST=$(abspath $(call pnr_part_netlist,$1))
+pnr_part_report = $(PNR_PART_DIR)/$1/reports/asap7/ev_part_$1/base/ev_summary_$2.txt
+
+.PHONY: $(addprefix pnr-part-netlist-,$(PNR_PART_NAMES)) \
+	$(addprefix synth-part-,$(PNR_PART_NAMES)) $(addprefix pnr-part-,$(PNR_PART_NAMES))
+
+$(addprefix pnr-part-netlist-,$(PNR_PART_NAMES)): pnr-part-netlist-%: syn-tools
+	@mkdir -p $(PNR_PART_DIR)
+	rm -f $(call pnr_part_netlist,$*)
+	EV_PARTS="$(PNR_PARTS)" EV_PART_NAME=$* EV_PART_OUT=$(call pnr_part_netlist,$*) \
+		EV_PART_LIBS="$(PNR_PART_LIBS)" EV_PART_SLANG_ARGS="$(PNR_PART_SLANG)" \
+		nice -n 10 yosys -q -l $(PNR_PART_DIR)/ev_part_$*.log -c syn/partition.tcl >/dev/null \
+		|| { grep ERROR $(PNR_PART_DIR)/ev_part_$*.log; exit 1; }
+
+# Synthesis and timing of one part, for its size
+$(addprefix synth-part-,$(PNR_PART_NAMES)): synth-part-%: pnr-part-netlist-%
+	rm -f $(call pnr_part_report,$*,synth)
+	$(ORFS_MAKE) $(call pnr_part_args,$*) synth
+	$(ORFS_MAKE) $(call pnr_part_args,$*) RUN_SCRIPT=$(SYN_TIMING) RUN_LOG_NAME_STEM=ev_timing run
+	$(SYN_CHECK) synth-part-$* $(call pnr_part_report,$*,synth)
+
+# One part through the whole flow, then routed timing and checks
+$(addprefix pnr-part-,$(PNR_PART_NAMES)): pnr-part-%: pnr-part-netlist-%
+	rm -f $(call pnr_part_report,$*,final)
+	$(ORFS_MAKE) $(call pnr_part_args,$*) finish
+	EV_STAGE=final $(ORFS_MAKE) $(call pnr_part_args,$*) RUN_SCRIPT=$(SYN_TIMING) \
+		RUN_LOG_NAME_STEM=ev_timing_final run
+	$(SYN_CHECK) pnr-part-$* $(call pnr_part_report,$*,final) unrouted_nets drc_errors
+
+.PHONY: synth-parts pnr-parts
+synth-parts: $(addprefix synth-part-,$(PNR_PART_NAMES))
+pnr-parts: $(addprefix pnr-part-,$(PNR_PART_NAMES))
