@@ -2,7 +2,7 @@
 # against the test named in mutants.tsv, which must fail on it
 
 # Units whose own tests pass; their rows of the table run in CI
-MUTANT_UNITS := csr spad twid xform seq rdma wdma
+MUTANT_UNITS := csr spad twid xform seq rdma wdma loc kes fix pwr
 
 .PHONY: mutants mutants-all
 mutants:
