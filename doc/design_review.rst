@@ -26,7 +26,8 @@ part is not built yet.
        B response. Beats of a stopped job are accepted and discarded. Engine, fabric
        and memory share one reset.
      - ``rdma-unit-*-stop`` (no beat of a stopped job reaches the scratchpad),
-       ``tb-test-abort_busy``, ``tb-test-reset_traffic``
+       ``tb-test-abort_busy``, ``tb-test-reset_traffic`` (all eight queues loaded),
+       ``tb-test-recover_abort``, ``tb-test-recover_reset``
    * - R2
      - A doorbell arrives while a quiesce is being decided, or the completion ring
        drains while quiesced. QACTIVE never rises and the work waits forever.
@@ -34,7 +35,8 @@ part is not built yet.
      - QACTIVE is a level of runnable work and outstanding transactions, ORed with
        the AXI4-Lite AWVALID and ARVALID inputs. A quiesce is denied while any ring
        has runnable work.
-     - Specified in the host interface. ev_pwr is not built yet.
+     - ``pwr-unit``, ``tb-test-power_wake`` (doorbell and register access with the
+       clock stopped), ``tb-test-power_deny``, ``tb-test-power_race``
    * - R3
      - An unaligned 64-byte row at offset 0xFC2 of a page becomes a two-beat burst
        across the 4 KiB boundary.
@@ -49,21 +51,24 @@ part is not built yet.
      - medium
      - VERIFY locates from the top min(T, 256) coefficients of S, the syndromes of the
        nested n - k = 256 code.
-     - ``repair-proof-verify`` (model). VERIFY is not built in the RTL yet.
+     - ``repair-proof-verify`` (model), ``kes-unit`` (the top 256 coefficients of a
+       (1024, 512) syndrome). VERIFY is not built in the RTL, so ``tb-test-verify``
+       checks only its INVALID completion.
    * - R5
      - T = 8, f = 0, two bad shards in different columns need two solves, and a limit
        of one fails the stripe inside the bound. A solve that adds nothing repeats.
      - medium
      - A solve that fails or adds no new shard fails the stripe. A limit below
        floor((T - f)/2) is raised to it.
-     - ``repair-proof-exhaustive-*``, ``repair-proof-random`` (model)
+     - ``repair-proof-exhaustive-*``, ``repair-proof-random`` (model),
+       ``tb-test-repair``, ``tb-test-repair_limit``
    * - R6
      - REPAIR locates shard s and reloads the tile, but s is read back and the error
        pattern is written into s with the check passing.
      - high
      - Rows in B are never loaded and are forced to zero at the first inverse pass.
-     - ``test-xform`` (passes with ``mask_bad_rows`` on random bad rows). REPAIR
-       is not built in the RTL yet.
+     - ``test-xform`` (passes with ``mask_bad_rows`` on random bad rows),
+       ``tb-test-recover_masked``, ``tb-test-repair_prefetch``
    * - R7
      - ENCODE of a tile whose data chunks are all zero keeps the previous tile's
        parity buffer and writes it as parity.
@@ -83,7 +88,8 @@ part is not built yet.
        the write-out is still reading.
      - high
      - The DMA never writes rows in B, and refill and write-out touch disjoint rows.
-     - Specified. RECOVER is not built yet.
+     - ``tb-test-recover_refill`` (slow reads and writes), ``tb-test-recover_perf``,
+       and the disjoint-rows assertion in ev_spad
    * - R10
      - The bank map works only at 16 lanes; at 4, 8 and 32 lanes accesses collide.
      - high
@@ -103,7 +109,7 @@ part is not built yet.
        clock stops and the interrupt never comes.
      - medium
      - Pending coalesced interrupts are raised before the accept.
-     - ``csr-test-coalescing`` (the flush input). ev_pwr is not built yet.
+     - ``csr-test-coalescing`` (the flush input), ``tb-test-power_flush``
    * - R13
      - The reads-per-butterfly budget mixed memories.
      - medium
@@ -114,30 +120,35 @@ part is not built yet.
      - REPAIR rebuilds the locator in the idle half, which holds the prefetched next
        tile, so that tile is decoded from locator data and fails.
      - high
-     - The root search and locator rebuild run in the failed tile's half, whose data
-       is already dead, and that tile is reloaded afterwards.
-     - Specified. REPAIR is not built yet.
+     - The root search and locator rebuild run in ev_loc's own store, so neither
+       half is touched, and the failed tile is reloaded afterwards. (The first fix put
+       them in the failed tile's half. The separate store was chosen when ev_loc was
+       built, so that the locator can also run while both halves are busy.)
+     - ``tb-test-repair_prefetch`` (next tile prefetched, slow write responses)
    * - R15
      - A register write is accepted by a stopped clock during quiesce, because the
        ready outputs were left high, and the access hangs.
      - high
      - Before accepting, every AXI4-Lite ready is driven low and the request is denied
        if an access is pending. They stay low until the block runs again.
-     - ``csr-test-hold``. ev_pwr is not built yet.
+     - ``csr-test-hold``, ``pwr-unit``, ``tb-test-power_wake``,
+       ``tb-test-power_deny``
    * - R16
      - VERIFY locates only the first failing column of a tile, so a shard that is bad
        in another column is reported good.
      - medium
      - Every failing column is tested against the suspects so far with the Omega
        check, and every column they do not explain is solved.
-     - ``repair-proof-verify`` (model). VERIFY is not built in the RTL yet.
+     - ``repair-proof-verify`` (model). VERIFY is not built in the RTL, so
+       ``tb-test-verify_bound`` checks only its INVALID completion.
    * - R17
      - A stopped DELTA is resubmitted, the difference cancels in tiles already
        written, and the stripe is silently not a codeword.
      - medium
      - The completion flag DATA_WRITTEN tells the host that parity was partly
        updated, and such a stripe must be rebuilt with ENCODE.
-     - Specified. DELTA is not built yet.
+     - ``tb-test-delta_stopped`` (DATA_WRITTEN set after a partial parity update,
+       clear when nothing was written)
    * - R18
      - An abort leaves the prefetched descriptor valid, so after software rewrites
        the ring slot the old descriptor runs.

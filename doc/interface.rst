@@ -512,9 +512,11 @@ with either a descriptor or a fetch error. The scheduler dispatches when all of
 these hold:
 
 * ``CTRL.ENABLE`` is 1 and ``STATUS.HALTED`` is 0;
-* no earlier job is still waiting for its completion record to be written;
-* the completion ring has a free slot, that is (``CQ_PROD`` + 1) mod size is not
-  ``CQ_CONS``;
+* the previous job has ended and its record has been formed, and no FETCH_ERROR
+  record or record that raises the global halt is being written;
+* the completion ring has a free slot for the job, that is (``CQ_PROD`` + 1) mod size
+  is not ``CQ_CONS``, and also (``CQ_PROD`` + 2) mod size is not ``CQ_CONS`` while a
+  record is being written;
 * no quiesce request is being handled;
 * at least one queue is a candidate.
 
@@ -681,6 +683,19 @@ either corrects the stripe or completes as FAILED, and it never writes a tile th
 failed its check. The solve limit in the descriptor is raised to floor((T - f)/2)
 when it is lower.
 
+RECOVER checks every column it rebuilds in the same way. A column whose kept shards
+are not consistent with any codeword (a shard is corrupt but not marked) fails the
+check, and RECOVER then completes as FAILED without writing that tile or any later
+one. Tiles written before it hold rebuilt columns that passed.
+
+The shards of a stripe are processed in tiles of columns, in column order, and each
+tile is written as soon as it has passed, so a job that stops part way has written
+the tiles before the one it stopped in. ``DATA_WRITTEN`` in the record says whether
+any shard write was issued.
+
+In this build ``JOBS`` reads 0x36: ENCODE, DELTA, RECOVER and REPAIR. A VERIFY
+descriptor completes as INVALID.
+
 Completion ring
 ---------------
 
@@ -725,8 +740,8 @@ Completion record
      - Status, from the table below.
    * - 0x08
      - u16
-     - Bad-shard count: erased plus located shards. For VERIFY, the number of
-       suspects.
+     - Bad-shard count: erased plus located shards (RECOVER and REPAIR). For VERIFY,
+       the number of suspects. Zero for ENCODE and DELTA.
    * - 0x0A
      - u16
      - List index of the shard of the first read or write error, 0xFFFE for an
@@ -820,6 +835,14 @@ The shard of the first error always carries its error code. Other shards whose
 transfers also failed before the job stopped may carry one too. READ_ERROR and
 WRITE_ERROR take precedence over UNRECOVERED.
 
+For RECOVER and REPAIR every shard in the bad set (marked erased, or located by
+REPAIR) has a code other than OK. When the job completes OK, a marked shard is ERASED
+and a located one LOCATED. After FAILED, READ_ERROR or WRITE_ERROR they are
+UNRECOVERED, even though tiles before the stop were written, because the shard is not
+whole. ENCODE and DELTA report only the shard of their first error. For example, a
+RECOVER of (16, 12) with shards 2 and 13 marked erased and a read error on shard 5
+writes the array 0, 0, 5, 0, 0, 3, 0, 0, 0, 0, 0, 0, 0, 5, 0, 0.
+
 Ordering
 --------
 
@@ -827,14 +850,39 @@ Within a job, every data write has its B response before the status array is
 written, the status array has its B response before the record is written, and the
 record has its B response before ``CQ_PROD`` moves and the interrupt logic counts the
 completion. A job ends only when every read that it issued has returned its last
-beat and every write its B response. The next job is dispatched only after
-``CQ_PROD`` has moved for the previous one, so no transfer of a job overlaps a
-transfer of another job. Descriptor fetches are the exception. They run at any time
-and can overlap a job.
+beat and every write its B response.
+
+The write of a record overlaps the next job. Once a job has ended and its record has
+been formed, the next job can be dispatched, so its descriptor goes to the datapath
+and its reads and writes start while the record is still on its way to memory. A
+small job therefore does not wait a memory latency for the previous record.
+Nothing else overlaps:
+
+* The shard, pointer-list and status-array transfers of two jobs never overlap,
+  because a job is dispatched only after the previous one has ended.
+* Records are written one at a time. A record is offered only after the previous
+  record has its B response, so records reach memory, and ``CQ_PROD`` moves, in
+  dispatch order.
+* A job dispatched beside a record needs a second free completion slot, the one after
+  the slot that the record is written to.
+* A FETCH_ERROR record and the record of a job that had a status-array write error
+  are never overlapped. The next dispatch waits for their B response, so that the
+  queue halt or the global halt that they cause comes first. A buffer entry that holds
+  a fetch error is likewise dispatched only when no record is being written.
+
+Descriptor fetches run at any time and can overlap a job and a record.
 
 So, once software sees a record (by the phase bit or by ``CQ_PROD``), the job's
 shard and status-array writes are visible to it. Records appear in dispatch order,
-and the records of one queue appear in ring order.
+and the records of one queue appear in ring order. A queue counts as running
+(``Q_STATUS.RUNNING``, and for the abort acknowledgement) from the dispatch of its job
+until that job's record has its B response, so after ABORT_DONE no transfer of the
+queue's jobs is left, record included.
+
+A completion-record write error cannot be foreseen, so a job may already run beside
+the record that fails. That job runs to its end and its record is written into the
+slot that the failed record left free, after which nothing more is dispatched until
+``STATUS.HALTED`` is cleared.
 
 Errors
 ------
@@ -866,10 +914,63 @@ Errors
        ``STATUS.HALTED`` is set with cause 1 and nothing more is dispatched.
    * - Completion-record write error
      - ``CQ_PROD`` does not move and the slot is released. ``STATUS.HALTED`` is set
-       with cause 2 and nothing more is dispatched.
+       with cause 2 and nothing more is dispatched. A job already dispatched beside
+       the failing record (see Ordering) runs to its end, and its record is written
+       into the slot that the failed record left free.
 
 An error that follows the first one in the same job does not change the status or
-the error index. After a global halt, software can inspect the rings, fix the cause,
+the error index.
+
+Outcomes of the data jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives what a host sees for the cases where a job stops part way. "Earlier
+tiles" are the tiles of columns that were written before the stop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - RECOVER or REPAIR with more than T shards marked erased
+     - INVALID after the pointer list has been read, nothing else read or written.
+       Bad-shard count 0, no status array.
+   * - SLVERR or DECERR on a shard read, RECOVER or REPAIR
+     - READ_ERROR with the shard's list index. No tile is written after the error.
+       Earlier tiles stay written and DATA_WRITTEN says so. The bad-shard count is
+       |B|. Status array: READ_ERROR for the shard, UNRECOVERED for every shard in B.
+   * - SLVERR or DECERR on a read, DELTA
+     - READ_ERROR with the list index of the parity shard or shard j, or 0xFFFD for
+       the new data. Status array: the shard's code, all OK for the new data.
+   * - SLVERR or DECERR on a rebuilt-shard write
+     - WRITE_ERROR with the shard's list index, DATA_WRITTEN set. Bursts already
+       started finish. Status array: WRITE_ERROR for the shard, UNRECOVERED for the
+       rest of B.
+   * - Abort while a tile is computed
+     - The passes running finish, nothing more is read or written, and the job
+       completes ABORTED with the bad-shard count and solves as they stood, without
+       a status array. Earlier tiles stay written. A REPAIR solve that has started
+       runs to its end first, so the acknowledgement can come as late as the solve
+       takes (hundreds of thousands of cycles for T = 256 and many errors).
+   * - Abort while a tile is written
+     - Write bursts already started finish with their responses, the rest of the
+       tile is not written, and the job completes ABORTED with DATA_WRITTEN set. The
+       shards in B then hold rebuilt data in earlier tiles and partly in this one.
+   * - Reset in the middle of a RECOVER
+     - The job is forgotten and no record is written. Memory is reset with the
+       engine, so the shards in B hold whatever the writes before the reset left.
+       Software submits the RECOVER again.
+   * - DELTA stopped after some parity was written (error or abort)
+     - DATA_WRITTEN set. The parity of earlier tiles, and possibly part of the
+       current one, is updated and the rest is not. The DELTA must not be submitted
+       again, and the parity must be rebuilt with ENCODE.
+   * - RECOVER tile that fails its check
+     - FAILED. Earlier tiles stay written. Status array: UNRECOVERED for every
+       shard in B.
+   * - REPAIR beyond its bound
+     - FAILED with the solves used and the bad-shard count including the shards
+       located so far. Status array: UNRECOVERED for every shard in B. After a global halt, software can inspect the rings, fix the cause,
 and clear ``STATUS.HALTED`` to resume. A queue halted by a fetch error resumes at the
 descriptor after the failed one when it is enabled again.
 
@@ -930,28 +1031,46 @@ stood when the job stopped, and an error index of 0xFFFF.
 Quiesce
 -------
 
-The Q-channel follows the AMBA low-power interface. ``qactive_o`` is a level: it is
-high while any ring has runnable work (queue enabled, ring not empty, a completion
-slot free, ``CTRL.ENABLE`` set and no global halt), while any job, descriptor fetch
-or AXI4 transaction is outstanding, or while the AXI4-Lite AWVALID or ARVALID input
-is high. A register access therefore wakes the block even when its clock is stopped.
+The Q-channel follows the AMBA low-power interface and is synchronous to ``clk_i``.
+``qactive_o`` is a level: it is high while any ring has runnable work (queue enabled,
+ring not empty, a completion slot free, ``CTRL.ENABLE`` set and no global halt),
+while any job, descriptor fetch or AXI4 transaction is outstanding, while a datapath
+unit has work, while an AXI4-Lite access is pending, or while the AXI4-Lite AWVALID or
+ARVALID input is high. It comes from no flop, so a register access raises it even when
+the clock is stopped.
 
-When ``qreqn_i`` falls, the block stops dispatching and fetching and drives AWREADY,
-WREADY and ARREADY low. It then decides:
+A quiesce goes through these steps, as seen from the host:
 
-* It denies (``qdeny_o`` high) when any ring has runnable work, when any job,
-  fetch or AXI4 transaction is outstanding, or when any AXI4-Lite access is pending,
-  meaning a VALID input is high or a response has not yet been accepted.
-* Otherwise it flushes the coalesced interrupts and then accepts (``qacceptn_o``
-  low). When the block is idle, the accept comes within 256 cycles of ``qreqn_i``
-  falling.
+1. ``qreqn_i`` falls. From that cycle the block dispatches no job and starts no
+   descriptor fetch, and from the next cycle AWREADY, WREADY and ARREADY are low. An
+   access whose address was taken before then is answered normally, and since it is
+   pending, the request is denied.
+2. For the next four cycles the block looks for work. It denies (``qdeny_o`` high)
+   when any ring has runnable work, when any job, fetch or AXI4 transaction is
+   outstanding, when a datapath unit is busy, or when any AXI4-Lite access is
+   pending, meaning a VALID input is high or a response has not yet been accepted.
+3. Otherwise it raises every coalesced completion interrupt whose ``Q_PENDING`` is
+   not zero, as a flush does (see Interrupts), and then accepts (``qacceptn_o`` low).
+   The interrupt lines have their new values before the accept. An idle block
+   accepts nine cycles after ``qreqn_i`` falls, within the limit of 256.
+4. After the accept the clock may be stopped. Every register, ring pointer, ring
+   configuration, coalescing count, timer and interrupt cause is kept, and
+   ``irq_o`` holds its value.
+5. When ``qreqn_i`` rises the readys return in the next cycle, ``qacceptn_o`` rises
+   in the next cycle, and dispatch and fetch resume.
 
-After a deny, the block stays in the denied state until ``qreqn_i`` rises, then
-drops ``qdeny_o`` and runs again. After an accept, the clock may be stopped. When
-``qreqn_i`` rises the block raises ``qacceptn_o`` and runs again. The AXI4-Lite
-readys stay low from the fall of ``qreqn_i`` until the block runs again. Ring
-pointers, ring configuration, coalescing state and interrupt state are all kept
-through a quiesce, and the interrupt lines hold their values.
+After a deny the block stays in the denied state, with the readys low and nothing
+dispatched, until ``qreqn_i`` rises. A job that was running goes on to its completion
+meanwhile. When ``qreqn_i`` rises the block drops ``qdeny_o`` in the next cycle and
+runs again.
+
+A doorbell (a ``Q_TAIL`` write) while quiesced is held off by AWREADY, which stays
+low. Its AWVALID raises ``qactive_o`` at once, without a clock edge, which asks the
+controller to restart the clock and raise ``qreqn_i``. The write is then accepted and
+answered as usual and the ring is served. A doorbell that arrives while the request is
+still being decided makes it a deny. One that arrives after the decision, while the
+interrupts are flushed, does not stop the accept but raises ``qactive_o``, so the
+block is woken straight away. A register read behaves the same way through ARVALID.
 
 Reset
 -----
@@ -976,6 +1095,12 @@ phase 1, every interrupt cause, count and timer is cleared, the scheduler state 
 g = 7, c = 0, and jobs, fetches and aborts in progress are forgotten. Nothing in host
 memory is changed by a reset.
 
+Every control flop has the asynchronous reset, so an internal reset of a single cycle
+leaves the block in the same state as a long one, and nothing that the block does
+after reset depends on a value from before it. The few flops without a reset hold
+data only (for example the body of a buffered descriptor), and each is read only
+while a valid flag that is reset says that it was written after reset.
+
 Concurrent requests
 -------------------
 
@@ -994,6 +1119,9 @@ These are the outcomes where two requests meet on one register, slot or resource
      - Both take effect. Emptiness is decided from the values after both.
    * - ``CQ_CONS`` write while a record is written or ``CQ_PROD`` moves
      - Both take effect. The free-slot check uses the values after both.
+   * - Job ends while the previous record is still being written
+     - The job's record waits for the previous record's B response, then is
+       written. The next job can be dispatched once it has been formed.
    * - Two or more rings ready at once
      - Weighted round-robin as in Scheduling, which fixes the order exactly.
    * - Abort while the same job completes

@@ -111,13 +111,14 @@ Units
      - parity buffer, 64 Ki symbols
    * - ev_loc
      - erasure locator, its derivative and its values at every position, Forney
-       factors, root search
-     - factor and coset tables
+       factors, root search, the DELTA vector g_j
+     - working store of 64 Ki symbols, Forney and scale tables
    * - ev_kes
      - Euclidean key-equation solver in the novel basis for n - k up to 256
-     - four polynomials of 257 coefficients
+     - polynomial store of 4,096 symbols
    * - ev_fix
-     - the per-column Omega check, Forney values written in place, tile pass or fail
+     - the per-column Omega check, Forney values written in place, tile pass or fail,
+       on ev_xform's scratchpad request path
      - pipeline registers
    * - ev_pwr
      - clock enables, idle detection, Q-channel quiesce, wake on doorbell
@@ -211,25 +212,52 @@ offset 0 runs in the parity buffer, and its last pass feeds ev_wdma. For example
 and each tile takes 15 data chunks of two three-layer inverse passes each, then two
 forward passes.
 
-RECOVER and REPAIR load whole decode tiles. The following rules hold for the decode
-units when they are built (ev_loc, ev_kes and ev_fix are not built yet):
+RECOVER and REPAIR load whole decode tiles of N rows by P = half_symbols / N columns.
+ev_loc builds the erasure locator of the bad-shard set B once per stripe, in its own
+store, while the DMA loads the first tile. Each tile then goes through these steps on
+ev_xform:
 
-* Rows in the bad-shard set B are never loaded. The first inverse pass of every chunk
-  forces them to zero at its read mux from the bad-row bitmap, so a tile prefetched
-  before B grew is still decoded correctly.
+1. The inverse transform of every chunk that holds a live row (neither in B nor
+   padding) at its coset offset, in place, with the rows in B read as zero in the first
+   pass. The last pass of each chunk writes or adds its result into the parity buffer,
+   which ends up holding the syndrome S of every column of the tile.
+2. The forward transform of S at beta* in the parity buffer, a scale pass by the
+   locator's values on the beta* coset (ev_loc's coset table on ev_xform's scale port),
+   and the inverse transform at beta*, which gives Omega. ev_fix watches the writes of
+   that last pass and fails every column with a nonzero coefficient from f to T - 1.
+3. If every column passes, the forward transform of Omega at each chunk that holds a row
+   in B, read from the parity buffer into that chunk's rows of the tile. ev_fix multiplies
+   each write of a row in B by its Forney factor on the way to the scratchpad.
+4. The halves swap, and ev_wdma writes the rows in B of the tile while ev_rdma refills
+   the same half with the live rows of the tile after next.
+
+These rules hold for the decode jobs:
+
+* Rows in B are never loaded. The first inverse pass of every chunk forces them to zero
+  at its read mux from the bad-row bitmap, so a tile prefetched before B grew is still
+  decoded correctly.
 * The refill of a half and the write-out of its corrected rows touch disjoint rows,
-  because loads skip rows in B and the write-out reads only rows in B. An assertion
-  in ev_spad holds this.
-* When a REPAIR solve grows B, the root search and the locator rebuild run in the
-  half of the tile that failed, whose data is already dead, and that tile is reloaded
-  afterwards. The other half, which may hold the prefetched next tile or corrected
-  rows not yet written out, is left untouched.
+  because loads skip rows in B and the write-out reads only rows in B. An assertion in
+  ev_spad holds this.
+* When a REPAIR solve grows B, the root search and the locator rebuild run in ev_loc's
+  own store, so neither scratchpad half is touched. The other half may hold the
+  prefetched next tile or corrected rows not yet written out, and the failed tile is
+  reloaded afterwards. The plan put this work in the failed tile's half; the separate
+  store (64 Ki symbols at the default build) costs area but lets the locator run while
+  both halves are busy with the DMA.
 * After every solve the tile is decoded again before the next failing column is
   solved, because a second column that shares a bad shard would otherwise locate
   nothing new and fail the stripe inside the bound.
 * A tile is written only after every column in it passes the Omega check, so every
   written column is a codeword, and because B only grows, tiles written earlier stay
   correct.
+
+DELTA computes g_j, the parity of a unit symbol at the changed position, once per job
+with one single-column transform pair in ev_loc's store, and keeps it in ev_loc's scale
+table. Each tile then holds the old parity rows and, in parity-buffer row 0, the
+difference of the new and old data. One scale pass with accumulation adds g_j[p] times
+the difference into parity row p of every column, and the write stream takes the
+result to ev_wdma.
 
 Budgets
 -------

@@ -8,8 +8,8 @@ shards, n - k a power of two and k/n of at least 0.5.
 
 ```
   AXI4-Lite --> ev_csr --jobs--> ev_seq --passes--> ev_xform <--> ev_twid
-     irq_o <--'   |  ^             |  |               |  ^
-                  |  |      loads  |  |  writes       v  |
+     irq_o <--'   |  ^   ev_pwr    |  |   ev_loc,     |  ^   ev_fix (Omega check,
+  Q-channel <---> |  |  (enables)  |  |   ev_kes      v  |   Forney values)
    descriptors    v  | completions v  v            ev_spad (2 halves x 32 banks)
                ev_rdma          ev_wdma               parity buffer (in ev_seq)
                   |                |
@@ -21,11 +21,14 @@ shards, n - k a power of two and k/n of at least 0.5.
 | Feature | State |
 | --- | --- |
 | ENCODE, doorbell to completion, default build (m = 16, 16 lanes, n up to 4,096) | built, tested at the top level |
+| RECOVER (erasures, up to n - k) | built, tested at the top level (random erasure sets, all parity erased, exactly n - k, errors, abort, reset) |
+| DELTA (parity update after one shard is rewritten) | built, tested at the top level |
+| REPAIR (errors and erasures, n - k up to 256) | built, tested at the top level (within and beyond the bound, solve limit) |
+| VERIFY | not built: completes as INVALID and reads 0 in the JOBS register (JOBS reads 0x36) |
 | Eight rings, weighted round-robin, completion ring, interrupt coalescing, abort | built, tested |
 | Descriptor validation, read and write errors, fetch errors, reset in traffic | built, tested |
-| m = 8 and 16, 4 to 32 lanes, maximum lg n 6 to 12 | ENCODE passes at all 36 points of `make sweep` |
-| DELTA, VERIFY, RECOVER, REPAIR | proven in the reference model only; the RTL completes them as INVALID and clears their bits in the JOBS register |
-| ev_loc, ev_kes, ev_fix, ev_pwr | not built; clock enables are tied high and the Q-channel denies every quiesce request |
+| Clock enable per unit, idle gating, Q-channel quiesce with retention, wake on doorbell | built (ev_pwr), tested at the top level with the clock stopped |
+| m = 8 and 16, 4 to 32 lanes, maximum lg n 6 to 12 | ENCODE passes at all 36 points of `make sweep`; the decode jobs are tested at the default build only |
 
 The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -33,18 +36,23 @@ The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| ENCODE (1024, 960), 4 KiB shards, memory latency 300 to 400 cycles | at least 4.0 data symbols per cycle | 4.555 | `make tb-test-encode_perf` |
+| ENCODE (1024, 960), 4 KiB shards, memory latency 300 to 400 cycles | at least 4.0 data symbols per cycle | 4.552 | `make tb-test-encode_perf` |
 | Scratchpad symbol reads per butterfly, same workload | at most 0.7 | 0.625 | `make tb-test-encode_perf` |
 | Parity-buffer reads per butterfly, same workload | reported | 0.333 | `make tb-test-encode_perf` |
-| RECOVER (4096, 2048), 2,048 erased | within 1.3x of the model's bound of 5,788,288 cycles | not measured, RECOVER not built | `make model-count` prints the bound |
-| Idle clock gating and quiesce | enables low 64 cycles after idle, quiesce accepted within 256 cycles | not met, ev_pwr not built | |
-| Clock, full-size design after synthesis, ASAP7 | 360 MHz | worst setup slack +521 ps (slow corner), hold +26 ps (fast corner), no wire model | `make synth` |
-| Layout build through the OpenROAD flow | routed, no DRC, no negative slack | not reached: about 214,000 cells, past placement only | `make pnr` |
+| RECOVER (4096, 2048), 2,048 erased, 4 KiB shards, latency 300 to 400 cycles | within 1.3x of the model's bound of 5,788,288 cycles | 6,136,889 cycles, 1.060x | `make tb-test-recover_perf` (bound: `make model-count`) |
+| Erasure locator of (4096, 2048), 2,048 erased | about 60,000 cycles (plan) | 45,916 cycles | `make loc-unit` |
+| REPAIR solve at n - k = 256, 1, 16 and 128 errors | none | 5,103, 74,803 and 601,469 cycles (model: 1,440, 23,040 and 184,320 solver cycles at 16 butterflies per cycle) | `make kes-unit` |
+| Idle clock gating and quiesce | enables low 64 cycles after idle, quiesce accepted within 256 cycles | every enable low 64 cycles after the last write response; idle quiesce accepted after 9 cycles | `make tb-test-power_idle_gating`, `make tb-test-power_quiesce` |
+| Small-job throughput: ENCODE (16, 8), 64-byte shards, rung back to back | reported, no target | 4.72 jobs per 1,000 cycles on one queue and 4.73 on eight queues with near memory (2 to 12 cycles); 0.60 and 0.60 with memory latency 300 to 400 cycles | `make tb-test-host_small_jobs` |
+| Write-out during the ENCODE (1024, 960) workload above | reported, no target | 0.198 write beats per cycle inside write-out runs; every write burst is one beat | `make tb-test-host_write_out` |
+| Clock, full-size design after synthesis, ASAP7 | 360 MHz | +521 ps worst setup slack (slow corner), +26 ps hold (fast corner), no wire model, measured before ev_loc, ev_kes, ev_fix and ev_pwr were added; not rerun with them | `make synth` |
+| Layout build through the OpenROAD flow | routed, no DRC, no negative slack | not reached: the whole build (215,826 cells) stopped at the power grid; the unit partition is set up but no part is routed | `make pnr`, `make pnr-part-<part>` |
 
 The synthesis figures use an ideal clock and no wire model (see
 `doc/implementation.rst`). The layout build (4 lanes, n up to 256, small halves, from
 the same configuration struct as the default build) is far larger than the flow routes
-here in a few hours, because the 512-bit AXI beat sets most of its size.
+here in a few hours, because the 512-bit AXI beat sets most of its size, so `make pnr`
+takes it unit by unit from the same configuration and SDC.
 
 ## Using it
 
@@ -63,6 +71,6 @@ block. The register header for software is `sw/ev_regs.h`. The specification is 
 | `make sweep` | top-level ENCODE and descriptor validation at every point of m in {8, 16}, lanes in {4, 8, 16, 32} and maximum lg n 6 to 12 (6 to 7 for m = 8); `make test` runs the subset `sweep-ci`: m = 8 with 4 lanes and lg n 7, m = 16 with 32 lanes and lg n 9, m = 16 with 8 lanes and lg n 6 |
 | `make synth`, `make pnr` | synthesis and the OpenROAD flow on ASAP7, outside CI |
 
-`.ci/run` installs what the tests need (galois from PyPI, z3 when missing) and runs
+`.ci/run` installs what the tests need (galois from PyPI, z3 and ccache when missing) and runs
 `make lint`, `make test`, `make elab` and `make mutants`. It expects Verilator 5.052,
 Yosys with read_slang, SymbiYosys, slang and Verible on the PATH.
