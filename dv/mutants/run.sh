@@ -8,7 +8,11 @@ cd "$(dirname "$0")/../.."
 root=$PWD
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
-work=$root/${BUILD:-build}/mutants
+build=${BUILD:-build}
+case $build in
+  /*) work=$build/mutants ;;
+  *) work=$root/$build/mutants ;;
+esac
 jobs=${MUTANT_JOBS:-4}
 mkdir -p "$work"
 
