@@ -531,16 +531,17 @@ instead of 2,272:
 The mutants gain most. The three ``csr`` mutants took 164 CPU seconds with no cache
 and 23 with the cache the tests had filled.
 
-The CI script itself was not run here, so its new wall time is an estimate. On eight
-cores, about 1,580 CPU seconds of lint, tests and checks take at least 200 seconds,
-and the longest chain (a ``tb_top`` build at two jobs, then the longest top-level
-test) is about two minutes. The mutants add about a minute. That puts the
-whole run near six minutes on a machine of its own, if the cores are kept busy. What
-remains are the four builds of the whole engine (``tb-test`` and three sweep points) at
-about 100 CPU seconds each, and the unit testbenches built once per configuration
-(three each for ev_rdma, ev_wdma and ev_spad, two each for ev_seq and ev_twid), which
-could share a build only if their configuration became a run-time choice in the
-testbenches.
+With the decode units in, the CI script was run on a clean clone with an empty home
+folder on the shared eight-core machine. ``make -j8 JOBS=2 lint test elab`` took about
+20 minutes there (18 minutes, 1,104 s, in the working tree with less else running), and
+``make mutants`` 680 s with all 30 rows killed. The aim of ten minutes is missed. The longest chain is the
+``tb_top`` build (five to nine minutes, most of it Verilator's conversion, of which
+the ``dfg-pushDownSels`` stage alone is half) followed by ``tb-test-recover_perf``,
+which simulates 6.1 million cycles in about ten minutes, and two mutant rows rebuild
+``tb_top``. What remains are the four builds of the whole engine (``tb-test`` and three
+sweep points), the unit testbenches built once per configuration, which could share a
+build only if their configuration became a run-time choice in the testbenches, and the
+RECOVER target run, which must stay in the tests because it measures a target.
 
 What has not been run
 ---------------------
@@ -556,8 +557,8 @@ What has not been run
 * ``synth-unit-loc`` and ``synth-unit-kes`` have no figures. A run of
   ``synth-unit-loc`` at the default build was stopped in ABC after 35 minutes, and
   ``synth-unit-kes`` needs ``ev_gf_mul`` and ``ev_bank_array`` in the ev_kes file list.
-* The new wall time of the CI script was not measured (see Continuous integration
-  time).
+* ``make synth`` of the default build with ev_loc, ev_kes, ev_fix and ev_pwr was
+  started and had not finished its Yosys passes when the work stopped.
 * The gate-level checks are not set up. They are the synthesized netlist passing one
   top-level test, and the netlist leaving reset with every control output known when
   started from X in Icarus (platform ``*RVT*.v`` and ``empty.v`` cell models).

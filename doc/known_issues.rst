@@ -94,6 +94,11 @@ Missed or reduced figures
    * - REPAIR after a solve
      - A solve drops the prefetched next tile, which costs one more tile load per
        solve.
+   * - CI time
+     - ``.ci/run`` took about 31 minutes on a clean clone on the shared eight-core
+       machine (``make lint test elab`` about 20, ``make mutants`` 11) against an aim
+       of ten. The ``tb_top`` build and ``tb-test-recover_perf`` (about ten minutes
+       of simulation) form the longest chain (see the implementation notes).
    * - Pass overhead
      - One pass is in flight at a time, and each costs about 20 cycles of drain and
        set-up, 3 more with ev_fix on the path. On (1024, 960) that is well under 1
