@@ -32,7 +32,8 @@ export VERILOG_FILES = $(EV_PART_NETLIST)
 export VERILOG_INCLUDE_DIRS =
 export SYNTH_HDL_FRONTEND =
 endif
-export SYNTH_ARGS = -noabc
+# SAT-based resource sharing (the share pass) does not finish on the default build
+export SYNTH_ARGS = -noabc -noshare
 # The platform adder map places HAxp5 half adders, which the platform otherwise
 # keeps out of the design, so adders are left to the generic mapping and ABC
 export ADDER_MAP_FILE =
