@@ -1,5 +1,8 @@
 +incdir+rtl/pkg
 rtl/pkg/ev_pkg.sv
+rtl/common/ev_ram_1p.sv
+rtl/spad/ev_bank_array.sv
+rtl/xform/ev_gf_mul.sv
 rtl/kes/ev_kes_pkg.sv
 rtl/kes/ev_kes_inv.sv
 rtl/kes/ev_kes_lambda.sv

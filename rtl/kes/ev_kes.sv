@@ -1,8 +1,10 @@
 // Key-equation solver of REPAIR and VERIFY. It runs the Euclidean algorithm in the novel basis
 // on s_r(x) - s_r(beta*) and the streamed r_0, and returns the Bezout factor t_i at the first
-// remainder of degree below (T + f) / 2. Every product and division goes through ev_xform
-// transforms of up to 512 points on the polynomials in its own store (BufSolver on the buffer
-// port), and the point-by-point work runs on its own multipliers while no pass runs.
+// remainder of degree below (T + f) / 2. Every product goes through ev_xform transforms of up to
+// 512 points on the polynomials in its own store (BufSolver on the buffer port), and the
+// point-by-point work runs on its own multipliers while no pass runs. A quotient of degree 1
+// comes from the leading terms, a longer one from Newton steps. stop_i ends a solve early with
+// a fail.
 
 module ev_kes #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
@@ -23,6 +25,7 @@ module ev_kes #(
     input  logic     cmd_valid_i,
     output logic     cmd_ready_o,
     input  kes_cmd_t cmd_i,
+    input  logic     stop_i,
 
     input  logic                coef_valid_i,
     output logic                coef_ready_o,
@@ -72,6 +75,10 @@ module ev_kes #(
 
   // Controller
   logic sweep_start;
+  logic sweep_abort;
+  logic sweep_affine;
+  logic [SymWidth-1:0] sweep_slope;
+  logic [SymWidth-1:0] sweep_offset;
   ev_kes_pkg::sweep_op_e sweep_op;
   logic [GroupWidth-1:0] sweep_groups;
   logic [GroupWidth-1:0] sweep_shift;
@@ -92,6 +99,7 @@ module ev_kes #(
   logic [SymWidth-1:0] sweep_written_lead;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic coef_drop;
   logic io_col_valid;
   logic [ColIndexWidth-1:0] io_col;
   logic load;
@@ -103,11 +111,18 @@ module ev_kes #(
   logic stream;
   logic [RowWidth-1:0] stream_last;
   logic stream_done;
+  logic peek;
+  logic [RowWidth-1:0] peek_row;
+  logic peek_done;
+  logic [SymWidth-1:0] peek_value;
+  logic io_busy;
 
   logic xform_start;
   logic xform_inverse;
   logic [3:0] xform_lg_size;
   logic xform_window;
+  logic xform_stop;
+  logic xform_busy;
   logic xform_done;
   logic xform_last_pass;
 
@@ -121,10 +136,16 @@ module ev_kes #(
 
   logic lambda_start;
   logic [SymWidth-1:0] lambda_lead;
+  logic [SymWidth-1:0] lambda_next;
+  logic [SymWidth-1:0] lambda_dividend_lead;
+  logic [SymWidth-1:0] lambda_dividend_next;
+  logic [SymWidth-1:0] lambda_slope;
+  logic [SymWidth-1:0] lambda_offset;
   logic [DegreeWidth-1:0] lambda_degree;
   logic [3:0] lambda_lg_half;
   logic lambda_valid;
   logic [SymWidth-1:0] lambda;
+  logic [SymWidth-1:0] lambda_second;
 
   ev_kes_ctrl #(
       .Cfg(Cfg),
@@ -140,6 +161,7 @@ module ev_kes #(
       .cmd_valid_i(cmd_valid_i),
       .cmd_ready_o(cmd_ready_o),
       .cmd_i(cmd_i),
+      .stop_i(stop_i),
       .done_valid_o(done_valid_o),
       .done_o(done_o),
       .busy_o(busy_o),
@@ -156,9 +178,17 @@ module ev_kes #(
       .sweep_value_a_o(sweep_value_a),
       .sweep_row_b_o(sweep_row_b),
       .sweep_value_b_o(sweep_value_b),
+      .sweep_affine_o(sweep_affine),
+      .sweep_slope_o(sweep_slope),
+      .sweep_offset_o(sweep_offset),
+      .sweep_abort_o(sweep_abort),
       .sweep_done_i(sweep_done),
       .sweep_written_valid_i(sweep_written_valid),
       .sweep_written_row_i(sweep_written_row),
+      .coef_valid_i(coef_valid_i),
+      .coef_ready_i(coef_ready_o),
+      .coef_last_i(coef_last_i),
+      .coef_drop_o(coef_drop),
       .io_col_valid_o(io_col_valid),
       .io_col_o(io_col),
       .load_o(load),
@@ -170,10 +200,17 @@ module ev_kes #(
       .stream_o(stream),
       .stream_last_o(stream_last),
       .stream_done_i(stream_done),
+      .peek_o(peek),
+      .peek_row_o(peek_row),
+      .peek_done_i(peek_done),
+      .peek_value_i(peek_value),
+      .io_busy_i(io_busy),
       .xform_start_o(xform_start),
       .xform_inverse_o(xform_inverse),
       .xform_lg_size_o(xform_lg_size),
       .xform_window_o(xform_window),
+      .xform_stop_o(xform_stop),
+      .xform_busy_i(xform_busy),
       .xform_done_i(xform_done),
       .xform_last_pass_i(xform_last_pass),
       .track_clear_o(track_clear),
@@ -185,10 +222,16 @@ module ev_kes #(
       .track_lead_i(track_lead),
       .lambda_start_o(lambda_start),
       .lambda_lead_o(lambda_lead),
+      .lambda_next_o(lambda_next),
+      .lambda_dividend_lead_o(lambda_dividend_lead),
+      .lambda_dividend_next_o(lambda_dividend_next),
       .lambda_degree_o(lambda_degree),
       .lambda_lg_half_o(lambda_lg_half),
       .lambda_valid_i(lambda_valid),
-      .lambda_i(lambda)
+      .lambda_i(lambda),
+      .second_i(lambda_second),
+      .slope_i(lambda_slope),
+      .offset_i(lambda_offset)
   );
 
   // Own access to the store
@@ -221,6 +264,10 @@ module ev_kes #(
       .fill_value_a_i(sweep_value_a),
       .fill_row_b_i(sweep_row_b),
       .fill_value_b_i(sweep_value_b),
+      .affine_i(sweep_affine),
+      .slope_i(sweep_slope),
+      .offset_i(sweep_offset),
+      .abort_i(sweep_abort),
       .busy_o(sweep_busy),
       .done_o(sweep_done),
       .req_valid_o(sweep_req_valid),
@@ -247,6 +294,7 @@ module ev_kes #(
       .coef_ready_o(coef_ready_o),
       .coef_i(coef_i),
       .coef_last_i(coef_last_i),
+      .drop_i(coef_drop),
       .load_done_o(load_done),
       .load_degree_valid_o(load_degree_valid),
       .load_degree_o(load_degree),
@@ -258,6 +306,11 @@ module ev_kes #(
       .loc_coef_o(loc_coef_o),
       .loc_coef_last_o(loc_coef_last_o),
       .stream_done_o(stream_done),
+      .peek_i(peek),
+      .peek_row_i(peek_row),
+      .peek_done_o(peek_done),
+      .peek_value_o(peek_value),
+      .busy_o(io_busy),
       .req_valid_o(io_req_valid),
       .req_o(io_req),
       .sym_en_o(io_sym_en),
@@ -277,6 +330,8 @@ module ev_kes #(
       .inverse_i(xform_inverse),
       .lg_size_i(xform_lg_size),
       .window_i(xform_window),
+      .stop_i(xform_stop),
+      .busy_o(xform_busy),
       .done_o(xform_done),
       .last_pass_o(xform_last_pass),
       .pass_valid_o(pass_valid_o),
@@ -312,10 +367,16 @@ module ev_kes #(
       .rst_ni(rst_ni),
       .start_i(lambda_start),
       .lead_i(lambda_lead),
+      .next_i(lambda_next),
+      .dividend_lead_i(lambda_dividend_lead),
+      .dividend_next_i(lambda_dividend_next),
       .degree_i(lambda_degree),
       .lg_half_i(lambda_lg_half),
       .valid_o(lambda_valid),
-      .lambda_o(lambda)
+      .lambda_o(lambda),
+      .second_o(lambda_second),
+      .slope_o(lambda_slope),
+      .offset_o(lambda_offset)
   );
 
   // Store: ev_xform's buffer-port requests during a pass, own requests otherwise
@@ -352,8 +413,11 @@ module ev_kes #(
 
   arr_req_t packed_req;
 
+  // The tile width is the store's own for every client, so the bank array's word address
+  // becomes plain wiring instead of a shifter on the request path
   always_comb begin
     packed_req = store_req;
+    packed_req.lg_cols = 4'(LgCols);
     for (int unsigned slot = 0; slot < ev_pkg::AccessSlots; slot++) begin
       key_t block;
       key_t key;

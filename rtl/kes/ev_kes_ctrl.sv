@@ -1,9 +1,14 @@
 // Solver sequence. Euclid runs on r_(-1) = s_r(x) - gamma and r_0, with mu, both remainders and
 // t_i in a window of four store columns that a transform covers at once, and t_(i-1) in a column
-// of its own. A step finds the reciprocal mu of the divisor by Newton steps, the quotient q, then
-// r_(i+1) = r_(i-1) + q r_i in the value domain and t_(i+1) = t_(i-1) + q t_i, and the two
-// remainders swap columns. Every action (own sweep, transform, inversion, stream) runs to
-// completion before the next, because each one consumes the previous one's result.
+// of its own. A step reads the divisor's second coefficient, works out the leading terms, and
+// then forms r_(i+1) = r_(i-1) + q r_i and q t_i in the value domain. A quotient of degree 1
+// comes straight from the leading terms. A longer one takes Newton steps on mu, started with
+// two correct coefficients, and the quotient floor(a mu / X_h). t_(i+1) = t_(i-1) + q t_i is
+// summed in coefficients, and the two remainders swap columns. Every action (own sweep,
+// transform, inversion, stream) runs to completion before the next, because each one consumes
+// the previous one's result. A stop cuts the solve short: a sweep is dropped, a pass already
+// requested and an inversion run out, the rest of r_0 is taken and dropped, and the solve ends
+// with a fail.
 
 module ev_kes_ctrl #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
@@ -26,6 +31,7 @@ module ev_kes_ctrl #(
     input  logic     cmd_valid_i,
     output logic     cmd_ready_o,
     input  kes_cmd_t cmd_i,
+    input  logic     stop_i,
 
     output logic      done_valid_o,
     output kes_done_t done_o,
@@ -45,11 +51,19 @@ module ev_kes_ctrl #(
     output logic                  [     SymWidth-1:0] sweep_value_a_o,
     output logic                  [     RowWidth-1:0] sweep_row_b_o,
     output logic                  [     SymWidth-1:0] sweep_value_b_o,
+    output logic                                      sweep_affine_o,
+    output logic                  [     SymWidth-1:0] sweep_slope_o,
+    output logic                  [     SymWidth-1:0] sweep_offset_o,
+    output logic                                      sweep_abort_o,
     input  logic                                      sweep_done_i,
     input  logic                                      sweep_written_valid_i,
     input  logic                  [     RowWidth-1:0] sweep_written_row_i,
 
     // Coefficient streams
+    input  logic                     coef_valid_i,
+    input  logic                     coef_ready_i,
+    input  logic                     coef_last_i,
+    output logic                     coef_drop_o,
     output logic                     io_col_valid_o,
     output logic [ColIndexWidth-1:0] io_col_o,
     output logic                     load_o,
@@ -61,12 +75,19 @@ module ev_kes_ctrl #(
     output logic                     stream_o,
     output logic [     RowWidth-1:0] stream_last_o,
     input  logic                     stream_done_i,
+    output logic                     peek_o,
+    output logic [     RowWidth-1:0] peek_row_o,
+    input  logic                     peek_done_i,
+    input  logic [     SymWidth-1:0] peek_value_i,
+    input  logic                     io_busy_i,
 
     // Transforms
     output logic       xform_start_o,
     output logic       xform_inverse_o,
     output logic [3:0] xform_lg_size_o,
     output logic       xform_window_o,
+    output logic       xform_stop_o,
+    input  logic       xform_busy_i,
     input  logic       xform_done_i,
     input  logic       xform_last_pass_i,
 
@@ -82,10 +103,16 @@ module ev_kes_ctrl #(
     // Leading term of the reciprocal
     output logic                   lambda_start_o,
     output logic [   SymWidth-1:0] lambda_lead_o,
+    output logic [   SymWidth-1:0] lambda_next_o,
+    output logic [   SymWidth-1:0] lambda_dividend_lead_o,
+    output logic [   SymWidth-1:0] lambda_dividend_next_o,
     output logic [DegreeWidth-1:0] lambda_degree_o,
     output logic [            3:0] lambda_lg_half_o,
     input  logic                   lambda_valid_i,
-    input  logic [   SymWidth-1:0] lambda_i
+    input  logic [   SymWidth-1:0] lambda_i,
+    input  logic [   SymWidth-1:0] second_i,
+    input  logic [   SymWidth-1:0] slope_i,
+    input  logic [   SymWidth-1:0] offset_i
 );
 
   localparam ev_kes_pkg::image_table_t Images = ev_kes_pkg::image_table(SymWidth, Cfg.field_poly);
@@ -132,7 +159,9 @@ module ev_kes_ctrl #(
     PhMoveT,
     PhRotate,
     PhDone,
-    PhStream
+    PhStream,
+    PhStop,
+    PhPeek
   } phase_e;
 
   // Bit length: the number of Newton steps for a quotient of degree q is that of q
@@ -169,15 +198,30 @@ module ev_kes_ctrl #(
   logic [3:0] lg_half_q;
   logic [3:0] newton_left_q;
   degree_t quotient_degree_q;
+  sym_t next_b_q;
+  sym_t lead_a_q;
+  sym_t next_a_q;
+  logic direct_q;
   sym_t lambda_q;
+  sym_t second_q;
+  sym_t slope_q;
+  sym_t offset_q;
   logic fail_q;
   logic t_next_valid_q;
   degree_t t_next_q;
 
+  // Stop
+  logic stop_q;
+  logic stopping;
+  logic column_done_q;
+  logic lambda_busy_q;
+  logic stoppable;
+  logic drained;
+
   // Step sizes
   logic [DegreeWidth+1:0] stop_lhs;
   logic [DegreeWidth+1:0] stop_rhs;
-  logic stop;
+  logic solved;
   logic [3:0] dividend_bits;
   logic [3:0] lg_half_next;
   degree_t half;
@@ -187,10 +231,12 @@ module ev_kes_ctrl #(
   group_t groups_half;
   group_t groups_init;
   group_t groups_t;
+  degree_t mu_top;
+  group_t groups_mu;
 
   assign stop_lhs = {1'b0, deg_b_q, 1'b0};
   assign stop_rhs = (DegreeWidth + 2)'(t_q) + (DegreeWidth + 2)'(erasures_q);
-  assign stop = b_zero_q || (stop_lhs < stop_rhs);
+  assign solved = b_zero_q || (stop_lhs < stop_rhs);
   assign dividend_bits = bit_length(deg_a_q - degree_t'(1));
   assign lg_half_next = (dividend_bits > 4'(MinLgHalf)) ? dividend_bits : 4'(MinLgHalf);
   assign half = degree_t'(1) << lg_half_q;
@@ -201,6 +247,10 @@ module ev_kes_ctrl #(
   assign groups_init = (lg_t_q > 4'(MinLgHalf)) ? group_t'(1) << (lg_t_q - 4'd2) :
       group_t'(1) << (MinLgHalf - 2);
   assign groups_t = group_t'(t_next_degree >> 3) + group_t'(1);
+  // The mu column holds t_i up to its degree from the last step and zeros above, so its fill
+  // only needs to reach the higher of deg t_i and the leading term
+  assign mu_top = (deg_tc_q > degree_t'(mu_row)) ? deg_tc_q : degree_t'(mu_row);
+  assign groups_mu = group_t'(mu_top >> 3) + group_t'(1);
 
   // Phase actions
   logic sweep_phase;
@@ -231,6 +281,7 @@ module ev_kes_ctrl #(
     else if (phase_q == PhLambda) action_done = lambda_valid_i;
     else if (phase_q == PhLoad) action_done = load_done_i;
     else if (phase_q == PhStream) action_done = stream_done_i;
+    else if (phase_q == PhPeek) action_done = peek_done_i;
   end
 
   // Sweep parameters of each phase
@@ -239,7 +290,7 @@ module ev_kes_ctrl #(
   endfunction
 
   always_comb begin
-    sweep_start_o = sweep_phase && launch;
+    sweep_start_o = sweep_phase && launch && !stopping;
     sweep_op_o = ev_kes_pkg::SweepFill;
     sweep_groups_o = groups_full;
     sweep_shift_o = groups_half;
@@ -248,6 +299,7 @@ module ev_kes_ctrl #(
     sweep_col_z_o = window_col(ra_q);
     sweep_col_w_o = window_col(MuRole);
     sweep_all_cols_o = 1'b0;
+    sweep_affine_o = 1'b0;
     sweep_row_a_o = '0;
     sweep_value_a_o = '0;
     sweep_row_b_o = '0;
@@ -271,10 +323,11 @@ module ev_kes_ctrl #(
         sweep_value_a_o = sym_t'(1);
       end
       PhMu: begin
+        sweep_groups_o  = groups_mu;
         sweep_row_a_o   = mu_row;
         sweep_value_a_o = lambda_q;
-        sweep_row_b_o   = mu_row;
-        sweep_value_b_o = lambda_q;
+        sweep_row_b_o   = mu_row - row_t'(1);
+        sweep_value_b_o = second_q;
       end
       PhNewtonMul: sweep_op_o = ev_kes_pkg::SweepNewton;
       PhNewtonShift, PhQuotShift: begin
@@ -289,10 +342,12 @@ module ev_kes_ctrl #(
       PhUpdateR: begin
         sweep_op_o = ev_kes_pkg::SweepMulAdd;
         sweep_col_w_o = window_col(ra_q);
+        sweep_affine_o = direct_q;
       end
       PhUpdateT: begin
         sweep_op_o = ev_kes_pkg::SweepMul;
         sweep_col_y_o = window_col(LocatorRole);
+        sweep_affine_o = direct_q;
       end
       PhAddT: begin
         sweep_op_o = ev_kes_pkg::SweepAdd;
@@ -315,25 +370,39 @@ module ev_kes_ctrl #(
   end
 
   // Transforms, streams, tracker and inverter
-  assign xform_start_o = xform_phase && launch;
+  assign xform_start_o = xform_phase && launch && !stopping;
   assign xform_inverse_o = (phase_q == PhNewtonInv) || (phase_q == PhQuotInv) ||
       (phase_q == PhFinalInv);
   assign xform_lg_size_o = lg_half_q + 4'd1;
   assign xform_window_o = (phase_q == PhFirstFwd) || (phase_q == PhFinalInv);
 
-  assign io_col_valid_o = (phase_q == PhLoad || phase_q == PhStream) && launch;
-  assign io_col_o = (phase_q == PhLoad) ? window_col(SecondRole) : window_col(LocatorRole);
-  assign load_o = (phase_q == PhLoad) && launch;
+  assign io_col_valid_o = (((phase_q == PhLoad || phase_q == PhPeek) && !stopping) ||
+                           phase_q == PhStream) && launch;
+  always_comb begin
+    case (phase_q)
+      PhLoad:  io_col_o = window_col(SecondRole);
+      PhPeek:  io_col_o = window_col(rb_q);
+      default: io_col_o = window_col(LocatorRole);
+    endcase
+  end
+  assign load_o = (phase_q == PhLoad) && launch && !stopping;
   assign load_limit_o = (RowWidth + 1)'(t_q);
   assign stream_o = (phase_q == PhStream) && launch;
   assign stream_last_o = row_t'(deg_tc_q);
+  assign peek_o = (phase_q == PhPeek) && launch && !stopping;
+  assign peek_row_o = row_t'(deg_b_q - degree_t'(1));
 
-  assign track_clear_o = (phase_q == PhFinalInv) && launch;
+  assign track_clear_o = (phase_q == PhFinalInv) && launch && !stopping;
   assign track_arm_o = (phase_q == PhFinalInv) && xform_last_pass_i;
   assign track_col_o = window_col(ra_q);
 
-  assign lambda_start_o = (phase_q == PhLambda) && launch;
+  assign lambda_start_o = (phase_q == PhLambda) && launch && !stopping;
   assign lambda_lead_o = lead_b_q;
+  assign lambda_next_o = next_b_q;
+  assign lambda_dividend_lead_o = lead_a_q;
+  assign lambda_dividend_next_o = next_a_q;
+  assign sweep_slope_o = slope_q;
+  assign sweep_offset_o = offset_q;
   assign lambda_degree_o = deg_b_q;
   assign lambda_lg_half_o = lg_half_q;
 
@@ -350,7 +419,7 @@ module ev_kes_ctrl #(
         end
         PhCheck: begin
           started_q <= 1'b0;
-          phase_q   <= stop ? PhDone : PhLambda;
+          phase_q   <= solved ? PhDone : PhPeek;
         end
         PhRotate: begin
           started_q <= 1'b0;
@@ -358,7 +427,11 @@ module ev_kes_ctrl #(
         end
         PhDone: begin
           started_q <= 1'b0;
-          phase_q   <= fail_q ? PhIdle : PhStream;
+          phase_q   <= (fail_q || stopping) ? PhIdle : PhStream;
+        end
+        PhStop: begin
+          started_q <= 1'b0;
+          if (drained) phase_q <= PhDone;
         end
         default: begin
           if (launch) started_q <= 1'b1;
@@ -369,9 +442,13 @@ module ev_kes_ctrl #(
               PhInitA: phase_q <= PhInitT;
               PhInitT: phase_q <= PhLoad;
               PhLoad: phase_q <= PhCheck;
-              PhLambda: phase_q <= PhMu;
+              PhPeek: phase_q <= PhLambda;
+              PhLambda: phase_q <= direct_q ? PhFirstFwd : PhMu;
               PhMu: phase_q <= PhFirstFwd;
-              PhFirstFwd: phase_q <= (newton_left_q != '0) ? PhNewtonMul : PhQuotMul;
+              PhFirstFwd: begin
+                if (direct_q) phase_q <= PhUpdateR;
+                else phase_q <= (newton_left_q != '0) ? PhNewtonMul : PhQuotMul;
+              end
               PhNewtonMul: phase_q <= PhNewtonInv;
               PhNewtonInv: phase_q <= PhNewtonShift;
               PhNewtonShift: phase_q <= PhNewtonFwd;
@@ -391,6 +468,35 @@ module ev_kes_ctrl #(
           end
         end
       endcase
+      if (stopping && stoppable) begin
+        phase_q   <= PhStop;
+        started_q <= 1'b0;
+      end
+    end
+  end
+
+  // Stop: taken in any phase of the solve before its done. The solve waits for a pass already
+  // requested, an inversion in flight, the tracker and the end of the r_0 column, which ev_seq
+  // always sends in full after the command.
+  assign stopping = stop_i || stop_q;
+  assign stoppable = !(phase_q inside {PhIdle, PhDone, PhStream, PhStop});
+  assign drained = !xform_busy_i && !lambda_busy_q && !track_busy_i && !io_busy_i && column_done_q;
+  assign sweep_abort_o = (phase_q == PhStop);
+  assign xform_stop_o = stopping;
+  assign coef_drop_o = (phase_q == PhStop) && !column_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_q <= 1'b0;
+      column_done_q <= 1'b0;
+      lambda_busy_q <= 1'b0;
+    end else begin
+      if (phase_q == PhIdle) stop_q <= 1'b0;
+      else if (stop_i) stop_q <= 1'b1;
+      if (cmd_valid_i && cmd_ready_o) column_done_q <= 1'b0;
+      else if (coef_valid_i && coef_ready_i && coef_last_i) column_done_q <= 1'b1;
+      if (lambda_start_o) lambda_busy_q <= 1'b1;
+      else if (lambda_valid_i) lambda_busy_q <= 1'b0;
     end
   end
 
@@ -411,6 +517,8 @@ module ev_kes_ctrl #(
           ra_q <= FirstRole;
           rb_q <= SecondRole;
           deg_a_q <= t_q;
+          lead_a_q <= image_of(lg_t_q, lg_t_q);
+          next_a_q <= '0;
           deg_tc_q <= '0;
           b_zero_q <= !load_degree_valid_i;
           deg_b_q <= degree_t'(load_degree_i);
@@ -420,10 +528,21 @@ module ev_kes_ctrl #(
       PhCheck: begin
         lg_half_q <= lg_half_next;
         quotient_degree_q <= deg_a_q - deg_b_q;
-        newton_left_q <= bit_length(deg_a_q - deg_b_q);
+        // Two correct coefficients to start with, so one Newton step fewer than the model, and
+        // none at all for a quotient of degree 1, which comes out of the leading terms
+        newton_left_q <= bit_length(deg_a_q - deg_b_q) - 4'd1;
+        direct_q <= (deg_a_q - deg_b_q == degree_t'(1));
         fail_q <= !b_zero_q && ({1'b0, deg_b_q} >= {1'b0, erasures_q} + {1'b0, deg_tc_q});
       end
-      PhLambda: if (!launch && action_done) lambda_q <= lambda_i;
+      PhPeek: if (!launch && action_done) next_b_q <= peek_value_i;
+      PhLambda: begin
+        if (!launch && action_done) begin
+          lambda_q <= lambda_i;
+          second_q <= second_i;
+          slope_q  <= slope_i;
+          offset_q <= offset_i;
+        end
+      end
       PhNewtonFwd: if (!launch && action_done) newton_left_q <= newton_left_q - 4'd1;
       PhAddT: begin
         if (!launch && action_done) begin
@@ -436,6 +555,8 @@ module ev_kes_ctrl #(
           ra_q <= rb_q;
           rb_q <= ra_q;
           deg_a_q <= deg_b_q;
+          lead_a_q <= lead_b_q;
+          next_a_q <= next_b_q;
           b_zero_q <= !track_valid_i;
           deg_b_q <= degree_t'(track_row_i);
           lead_b_q <= track_lead_i;
@@ -454,13 +575,13 @@ module ev_kes_ctrl #(
     else out_of_reset_q <= 1'b1;
   end
 
-  assign cmd_ready_o = out_of_reset_q && (phase_q == PhIdle);
+  assign cmd_ready_o = out_of_reset_q && (phase_q == PhIdle) && !stop_i;
   assign busy_o = (phase_q != PhIdle);
   assign done_valid_o = (phase_q == PhDone);
 
   always_comb begin
     done_o = '0;
-    done_o.fail = fail_q;
+    done_o.fail = fail_q || stopping;
     done_o.degree = 16'(deg_tc_q);
   end
 
@@ -487,10 +608,17 @@ module ev_kes_ctrl #(
                    phase_q == PhMu |-> lambda_q != '0 && deg_b_q < half)
   else $error("ev_kes_ctrl: reciprocal leading term is zero or misplaced");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   phase_q == PhCheck && !stop |-> deg_b_q < deg_a_q)
+                   phase_q == PhCheck && !solved |-> deg_b_q < deg_a_q)
   else $error("ev_kes_ctrl: divisor degree not below the dividend's");
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |=> !done_valid_o)
   else $error("ev_kes_ctrl: done longer than one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   phase_q == PhStop |-> !sweep_start_o && !xform_start_o && !load_o &&
+                   !lambda_start_o && !stream_o)
+  else $error("ev_kes_ctrl: new action after a stop");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   coef_valid_i && coef_ready_i |-> phase_q inside {PhLoad, PhStop})
+  else $error("ev_kes_ctrl: r_0 coefficient taken outside the load");
 `endif
 
 endmodule

@@ -1,6 +1,7 @@
 // Coefficient streams of the solver: r_0 into a store column, eight coefficients per write,
 // with its degree taken from the nonzero coefficients as they are written; and the error
-// locator out of a store column, one access per eight coefficients.
+// locator out of a store column, one access per eight coefficients. A peek reads a single
+// coefficient of a column through the same read path.
 
 module ev_kes_io #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
@@ -27,6 +28,7 @@ module ev_kes_io #(
     output logic                coef_ready_o,
     input  logic [SymWidth-1:0] coef_i,
     input  logic                coef_last_i,
+    input  logic                drop_i,
     output logic                load_done_o,
     output logic                load_degree_valid_o,
     output logic [RowWidth-1:0] load_degree_o,
@@ -40,6 +42,13 @@ module ev_kes_io #(
     output logic [SymWidth-1:0] loc_coef_o,
     output logic                loc_coef_last_o,
     output logic                stream_done_o,
+
+    // Single coefficient of the column
+    input  logic                peek_i,
+    input  logic [RowWidth-1:0] peek_row_i,
+    output logic                peek_done_o,
+    output logic [SymWidth-1:0] peek_value_o,
+    output logic                busy_o,
 
     output logic                 req_valid_o,
     output arr_req_t             req_o,
@@ -105,7 +114,8 @@ module ev_kes_io #(
   logic flush;
   logic load_done_q;
 
-  assign coef_ready_o = loading_q;
+  // After a stop the rest of the column is taken and dropped
+  assign coef_ready_o = loading_q || drop_i;
   assign coef_take = coef_valid_i && loading_q;
   assign flush = coef_take && (load_index_q[2:0] == 3'd7 || coef_last_i);
 
@@ -163,6 +173,8 @@ module ev_kes_io #(
   slot_syms_t out_q;
   logic send_last;
   logic stream_done_q;
+  logic peek_q;
+  logic peek_done_q;
 
   assign send_last = (stream_row_q == stream_last_q);
 
@@ -170,12 +182,19 @@ module ev_kes_io #(
     if (!rst_ni) begin
       stream_state_q <= StreamIdle;
       stream_done_q  <= 1'b0;
+      peek_done_q    <= 1'b0;
     end else begin
       stream_done_q <= 1'b0;
+      peek_done_q   <= 1'b0;
       case (stream_state_q)
-        StreamIdle: if (stream_i) stream_state_q <= StreamRead;
+        StreamIdle: if (stream_i || peek_i) stream_state_q <= StreamRead;
         StreamRead: stream_state_q <= StreamWait;
-        StreamWait: if (wait_q == 3'(ReadWait - 1)) stream_state_q <= StreamSend;
+        StreamWait: begin
+          if (wait_q == 3'(ReadWait - 1)) begin
+            stream_state_q <= peek_q ? StreamIdle : StreamSend;
+            peek_done_q <= peek_q;
+          end
+        end
         default: begin
           if (loc_coef_ready_i) begin
             if (send_last) begin
@@ -192,8 +211,12 @@ module ev_kes_io #(
 
   always_ff @(posedge clk_i) begin
     if (stream_state_q == StreamIdle && stream_i) begin
-      stream_row_q  <= '0;
+      stream_row_q <= '0;
       stream_last_q <= stream_last_i;
+      peek_q <= 1'b0;
+    end else if (stream_state_q == StreamIdle && peek_i) begin
+      stream_row_q <= peek_row_i;
+      peek_q <= 1'b1;
     end
     if (stream_state_q == StreamRead) wait_q <= '0;
     else if (stream_state_q == StreamWait) wait_q <= wait_q + 3'd1;
@@ -209,6 +232,9 @@ module ev_kes_io #(
   assign loc_coef_o = out_q[stream_row_q[2:0]];
   assign loc_coef_last_o = send_last;
   assign stream_done_o = stream_done_q;
+  assign peek_done_o = peek_done_q;
+  assign peek_value_o = out_q[stream_row_q[2:0]];
+  assign busy_o = (stream_state_q != StreamIdle) || loading_q;
 
   // Requests, registered
   logic req_valid_q;
@@ -251,6 +277,9 @@ module ev_kes_io #(
   else $error("ev_kes_io: more coefficients than n - k");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(flush && stream_state_q == StreamRead))
   else $error("ev_kes_io: load and stream at once");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (stream_i || peek_i) |-> stream_state_q == StreamIdle && !(stream_i && peek_i))
+  else $error("ev_kes_io: stream or peek while the read path is busy");
 `endif
 
 endmodule

@@ -1,6 +1,15 @@
-// Leading term of the Newton reciprocal: lambda = kappa_h / (b_d kappa_d kappa_(h-d)), with the
-// kappa values from a table built at elaboration and the inverse from the pipelined inverter.
-// One value is in flight at a time, and the controller waits for valid_o.
+// Top two coefficients of the reciprocal mu = floor(X_h / b), which start the Newton steps with
+// two correct coefficients instead of one. With D = b_d kappa_d, the leading one is
+// lambda = kappa_h / (kappa_(h-d) D), and the next one, at X_(h-d-1), is
+// kappa_h / (kappa_(h-d-1) D) (c + b_(d-1) kappa_(d-1) / D), where c is bit 1 of h, d and h - d
+// summed. It comes from the x^(h-1) coefficient of mu b = X_h, because the x^(i-1) coefficient of
+// X_i / kappa_i is bit 1 of i. Each kappa is the product of two small tables built at
+// elaboration, and 1 / D comes from the pipelined inverter. One value is in flight at a time.
+//
+// When the dividend a has degree d + 1, the quotient q1 X_1 + q0 comes out directly, from the
+// x^(d+1) and x^d coefficients of a = q b + r: q1 = A / D and q0 = (c' A + A1 + q1 B1) / D, with
+// A = a_(d+1) kappa_(d+1), A1 = a_d kappa_d, B1 = b_(d-1) kappa_(d-1) and c' bit 1 of d and d + 1
+// summed.
 
 module ev_kes_lambda #(
     parameter int unsigned Width = 16,
@@ -15,99 +24,269 @@ module ev_kes_lambda #(
 
     input logic                   start_i,
     input logic [      Width-1:0] lead_i,
+    input logic [      Width-1:0] next_i,
+    input logic [      Width-1:0] dividend_lead_i,
+    input logic [      Width-1:0] dividend_next_i,
     input logic [DegreeWidth-1:0] degree_i,
     input logic [            3:0] lg_half_i,
 
     output logic             valid_o,
-    output logic [Width-1:0] lambda_o
+    output logic [Width-1:0] lambda_o,
+    output logic [Width-1:0] second_o,
+    output logic [Width-1:0] slope_o,
+    output logic [Width-1:0] offset_o
 );
 
-  localparam int unsigned IndexWidth = $clog2(ev_kes_pkg::KappaEntries);
-  localparam ev_kes_pkg::kappa_table_t Kappa = ev_kes_pkg::kappa_table(Width, Poly);
+  localparam int unsigned LowBits = ev_kes_pkg::KappaLowBits;
+  localparam int unsigned HighBits = ev_kes_pkg::KappaHighBits;
+  localparam int unsigned IndexWidth = ev_kes_pkg::KappaIndexBits;
+  localparam ev_kes_pkg::kappa_part_t KappaLow = ev_kes_pkg::kappa_part(
+      Width, Poly, 0, LowBits, 1'b0
+  );
+  localparam ev_kes_pkg::kappa_part_t KappaHigh = ev_kes_pkg::kappa_part(
+      Width, Poly, LowBits, HighBits, 1'b0
+  );
+  localparam ev_kes_pkg::kappa_part_t InverseLow = ev_kes_pkg::kappa_part(
+      Width, Poly, 0, LowBits, 1'b1
+  );
+  localparam ev_kes_pkg::kappa_part_t InverseHigh = ev_kes_pkg::kappa_part(
+      Width, Poly, LowBits, HighBits, 1'b1
+  );
+  localparam ev_kes_pkg::basis_table_t KappaPower = ev_kes_pkg::basis_inverses(Width, Poly);
 
   typedef logic [Width-1:0] sym_t;
   typedef logic [IndexWidth-1:0] index_t;
 
-  function automatic sym_t kappa_of(index_t index);
-    return sym_t'(Kappa[index]);
+  typedef struct packed {
+    sym_t low;
+    sym_t high;
+  } parts_t;
+
+  function automatic parts_t kappa_of(index_t index);
+    return
+    '{
+        low: sym_t'(KappaLow[index[LowBits-1:0]]),
+        high: sym_t'(KappaHigh[index[IndexWidth-1:LowBits]])
+    }
+    ;
   endfunction
 
-  // Table reads
-  index_t half_index;
-  index_t low_index;
-  index_t high_index;
+  function automatic parts_t inverse_of(index_t index);
+    return
+    '{
+        low: sym_t'(InverseLow[index[LowBits-1:0]]),
+        high: sym_t'(InverseHigh[index[IndexWidth-1:LowBits]])
+    }
+    ;
+  endfunction
 
-  assign half_index = index_t'(1) << lg_half_i;
-  assign low_index  = index_t'(degree_i);
-  assign high_index = half_index - index_t'(degree_i);
-
-  logic read_valid_q;
+  // Indices d, d - 1, d + 1, h - d and h - d - 1
+  logic index_valid_q;
   sym_t lead_q;
-  sym_t kappa_low_q;
-  sym_t kappa_high_q;
-  sym_t kappa_half_q;
+  sym_t next_q;
+  sym_t dividend_lead_q;
+  sym_t dividend_next_q;
+  index_t degree_q;
+  index_t above_q;
+  logic above_carry_q;
+  index_t below_q;
+  index_t rest_q;
+  index_t rest_below_q;
+  logic [3:0] lg_half_q;
+  logic carry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) read_valid_q <= 1'b0;
-    else read_valid_q <= start_i;
+    if (!rst_ni) index_valid_q <= 1'b0;
+    else index_valid_q <= start_i;
   end
+
+  index_t half;
+  index_t rest;
+  index_t above;
+
+  assign half  = index_t'(1) << lg_half_i;
+  assign rest  = half - index_t'(degree_i);
+  assign above = index_t'(degree_i) + index_t'(1);
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      lead_q       <= lead_i;
-      kappa_low_q  <= kappa_of(low_index);
-      kappa_high_q <= kappa_of(high_index);
-      kappa_half_q <= kappa_of(half_index);
+      lead_q <= lead_i;
+      next_q <= next_i;
+      dividend_lead_q <= dividend_lead_i;
+      dividend_next_q <= dividend_next_i;
+      degree_q <= index_t'(degree_i);
+      above_q <= above;
+      above_carry_q <= degree_i[1] ^ above[1];
+      below_q <= index_t'(degree_i) - index_t'(1);
+      rest_q <= rest;
+      rest_below_q <= rest - index_t'(1);
+      lg_half_q <= lg_half_i;
+      carry_q <= half[1] ^ degree_i[1] ^ rest[1];
     end
   end
 
-  // Denominator b_d kappa_d kappa_(h-d), one product per stage
-  sym_t first_product;
-  sym_t second_product;
-  logic first_valid_q;
-  logic second_valid_q;
-  sym_t first_q;
-  sym_t second_q;
+  // Table reads
+  logic   read_valid_q;
+  sym_t   lead_read_q;
+  sym_t   next_read_q;
+  sym_t   dividend_lead_read_q;
+  sym_t   dividend_next_read_q;
+  parts_t kappa_above_q;
+  logic   above_carry_read_q;
+  parts_t kappa_degree_q;
+  parts_t kappa_below_q;
+  parts_t inverse_rest_q;
+  parts_t inverse_rest_below_q;
+  sym_t   kappa_half_q;
+  logic   carry_read_q;
 
-  ev_gf_mul #(
-      .Width(Width),
-      .Poly (Poly)
-  ) u_first (
-      .a_i(lead_q),
-      .b_i(kappa_low_q),
-      .p_o(first_product)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) read_valid_q <= 1'b0;
+    else read_valid_q <= index_valid_q;
+  end
 
-  ev_gf_mul #(
-      .Width(Width),
-      .Poly (Poly)
-  ) u_second (
-      .a_i(first_q),
-      .b_i(kappa_high_q),
-      .p_o(second_product)
-  );
+  always_ff @(posedge clk_i) begin
+    if (index_valid_q) begin
+      lead_read_q <= lead_q;
+      next_read_q <= next_q;
+      dividend_lead_read_q <= dividend_lead_q;
+      dividend_next_read_q <= dividend_next_q;
+      kappa_above_q <= kappa_of(above_q);
+      above_carry_read_q <= above_carry_q;
+      kappa_degree_q <= kappa_of(degree_q);
+      kappa_below_q <= kappa_of(below_q);
+      inverse_rest_q <= inverse_of(rest_q);
+      inverse_rest_below_q <= inverse_of(rest_below_q);
+      kappa_half_q <= sym_t'(KappaPower[lg_half_q]);
+      carry_read_q <= carry_q;
+    end
+  end
+
+  // Whole kappa values, then D, b_(d-1) kappa_(d-1), kappa_h / kappa_(h-d) and
+  // kappa_h / kappa_(h-d-1), one product level per stage
+  sym_t [4:0] join_a;
+  sym_t [4:0] join_b;
+  sym_t [4:0] join_product;
+  sym_t [5:0] scale_a;
+  sym_t [5:0] scale_b;
+  sym_t [5:0] scale_product;
+  logic join_valid_q;
+  logic scale_valid_q;
+  sym_t [4:0] joined_q;
+  sym_t dividend_lead_join_q;
+  sym_t dividend_next_join_q;
+  logic above_carry_join_q;
+  sym_t dividend_term_q;
+  sym_t dividend_next_term_q;
+  logic above_carry_scale_q;
+  sym_t lead_join_q;
+  sym_t next_join_q;
+  sym_t half_join_q;
+  sym_t divisor_q;
+  sym_t next_term_q;
+  sym_t lead_ratio_q;
+  sym_t next_ratio_q;
+
+  assign join_a = {
+    kappa_above_q.low,
+    inverse_rest_below_q.low,
+    inverse_rest_q.low,
+    kappa_below_q.low,
+    kappa_degree_q.low
+  };
+  assign join_b = {
+    kappa_above_q.high,
+    inverse_rest_below_q.high,
+    inverse_rest_q.high,
+    kappa_below_q.high,
+    kappa_degree_q.high
+  };
+  assign scale_a = {
+    dividend_next_join_q, dividend_lead_join_q, half_join_q, half_join_q, next_join_q, lead_join_q
+  };
+  assign scale_b = {joined_q[0], joined_q[4], joined_q[3:0]};
+
+  for (genvar index = 0; index < 5; index++) begin : g_join
+    ev_gf_mul #(
+        .Width(Width),
+        .Poly (Poly)
+    ) u_join (
+        .a_i(join_a[index]),
+        .b_i(join_b[index]),
+        .p_o(join_product[index])
+    );
+  end
+
+  for (genvar index = 0; index < 6; index++) begin : g_scale
+    ev_gf_mul #(
+        .Width(Width),
+        .Poly (Poly)
+    ) u_scale (
+        .a_i(scale_a[index]),
+        .b_i(scale_b[index]),
+        .p_o(scale_product[index])
+    );
+  end
+
+  logic carry_join_q;
+  logic carry_scale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_valid_q  <= 1'b0;
-      second_valid_q <= 1'b0;
+      join_valid_q  <= 1'b0;
+      scale_valid_q <= 1'b0;
     end else begin
-      first_valid_q  <= read_valid_q;
-      second_valid_q <= first_valid_q;
+      join_valid_q  <= read_valid_q;
+      scale_valid_q <= join_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_valid_q) first_q <= first_product;
-    if (first_valid_q) second_q <= second_product;
+    if (read_valid_q) begin
+      joined_q <= join_product;
+      lead_join_q <= lead_read_q;
+      next_join_q <= next_read_q;
+      half_join_q <= kappa_half_q;
+      carry_join_q <= carry_read_q;
+      dividend_lead_join_q <= dividend_lead_read_q;
+      dividend_next_join_q <= dividend_next_read_q;
+      above_carry_join_q <= above_carry_read_q;
+    end
+    if (join_valid_q) begin
+      divisor_q <= scale_product[0];
+      next_term_q <= scale_product[1];
+      lead_ratio_q <= scale_product[2];
+      next_ratio_q <= scale_product[3];
+      dividend_term_q <= scale_product[4];
+      dividend_next_term_q <= scale_product[5];
+      carry_scale_q <= carry_join_q;
+      above_carry_scale_q <= above_carry_join_q;
+    end
   end
 
-  // Inverse, then the numerator
+  // 1 / D, then lambda, the ratio b_(d-1) kappa_(d-1) / D and kappa_h / (kappa_(h-d-1) D)
   logic inverse_valid;
   sym_t inverse;
-  sym_t lambda_next;
-  logic lambda_valid_q;
+  sym_t [3:0] final_a;
+  sym_t [3:0] final_b;
+  sym_t [3:0] final_product;
+  logic final_valid_q;
+  logic sum_valid_q;
+  logic product_valid_q;
+  logic out_valid_q;
+  sym_t slope_q;
+  sym_t known_q;
+  sym_t cross_q;
+  sym_t offset_sum_q;
+  sym_t offset_q;
+  sym_t cross_product;
+  sym_t offset_product;
   sym_t lambda_q;
+  sym_t term_q;
+  sym_t factor_q;
+  sym_t sum_q;
+  sym_t factor_sum_q;
+  sym_t second_q;
 
   ev_kes_inv #(
       .Width(Width),
@@ -115,32 +294,95 @@ module ev_kes_lambda #(
   ) u_inv (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .valid_i  (second_valid_q),
-      .value_i  (second_q),
+      .valid_i  (scale_valid_q),
+      .value_i  (divisor_q),
       .valid_o  (inverse_valid),
       .inverse_o(inverse)
+  );
+
+  assign final_a = {dividend_term_q, next_ratio_q, next_term_q, lead_ratio_q};
+  assign final_b = {inverse, inverse, inverse, inverse};
+
+  for (genvar index = 0; index < 4; index++) begin : g_final
+    ev_gf_mul #(
+        .Width(Width),
+        .Poly (Poly)
+    ) u_final (
+        .a_i(final_a[index]),
+        .b_i(final_b[index]),
+        .p_o(final_product[index])
+    );
+  end
+
+  sym_t second_product;
+
+  ev_gf_mul #(
+      .Width(Width),
+      .Poly (Poly)
+  ) u_second (
+      .a_i(factor_sum_q),
+      .b_i(sum_q),
+      .p_o(second_product)
+  );
+
+  // q1 B1, then the sum, then the sum over D
+  ev_gf_mul #(
+      .Width(Width),
+      .Poly (Poly)
+  ) u_cross (
+      .a_i(slope_q),
+      .b_i(next_term_q),
+      .p_o(cross_product)
   );
 
   ev_gf_mul #(
       .Width(Width),
       .Poly (Poly)
-  ) u_numerator (
-      .a_i(inverse),
-      .b_i(kappa_half_q),
-      .p_o(lambda_next)
+  ) u_offset (
+      .a_i(offset_sum_q),
+      .b_i(inverse),
+      .p_o(offset_product)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) lambda_valid_q <= 1'b0;
-    else lambda_valid_q <= inverse_valid;
+    if (!rst_ni) begin
+      final_valid_q   <= 1'b0;
+      sum_valid_q     <= 1'b0;
+      product_valid_q <= 1'b0;
+      out_valid_q     <= 1'b0;
+    end else begin
+      final_valid_q   <= inverse_valid;
+      sum_valid_q     <= final_valid_q;
+      product_valid_q <= sum_valid_q;
+      out_valid_q     <= product_valid_q;
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    if (inverse_valid) lambda_q <= lambda_next;
+    if (inverse_valid) begin
+      lambda_q <= final_product[0];
+      term_q   <= final_product[1];
+      factor_q <= final_product[2];
+      slope_q  <= final_product[3];
+    end
+    if (final_valid_q) begin
+      sum_q <= term_q ^ sym_t'(carry_scale_q);
+      factor_sum_q <= factor_q;
+      cross_q <= cross_product;
+      known_q <= (above_carry_scale_q ? dividend_term_q : '0) ^ dividend_next_term_q;
+    end
+    if (sum_valid_q) begin
+      second_q <= second_product;
+      offset_sum_q <= cross_q ^ known_q;
+    end
+    if (product_valid_q) offset_q <= offset_product;
   end
 
-  assign valid_o  = lambda_valid_q;
+  assign valid_o  = out_valid_q;
   assign lambda_o = lambda_q;
+  assign second_o = second_q;
+  assign slope_o  = slope_q;
+  assign offset_o = offset_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -149,14 +391,15 @@ module ev_kes_lambda #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) in_flight_q <= 1'b0;
     else if (start_i) in_flight_q <= 1'b1;
-    else if (lambda_valid_q) in_flight_q <= 1'b0;
+    else if (out_valid_q) in_flight_q <= 1'b0;
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !in_flight_q)
   else $error("ev_kes_lambda: start while a value is in flight");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   start_i |-> (lead_i != '0 && 32'(degree_i) < (32'd1 << lg_half_i)))
-  else $error("ev_kes_lambda: zero leading coefficient or degree not below h");
+                   start_i |-> (lead_i != '0 && degree_i != '0 &&
+                                32'(degree_i) < (32'd1 << lg_half_i) && lg_half_i <= 4'd8))
+  else $error("ev_kes_lambda: zero leading coefficient, degree not in 1 to h - 1, or h above 256");
 `endif
 
 endmodule

@@ -1,7 +1,8 @@
 // Transforms of the solver store through ev_seq's pass port: two or three passes of a forward
 // or inverse transform at offset 0, in place, each waited for before the next. A transform
 // covers the whole window or only column 0, which the pass widens to its column block. The
-// layer split is the one ev_seq uses (three-layer passes, two-layer passes on top).
+// layer split is the one ev_seq uses (three-layer passes, two-layer passes on top). After a stop
+// a pass already requested runs to its done, and the transform ends there.
 
 module ev_kes_pass #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
@@ -19,7 +20,9 @@ module ev_kes_pass #(
     input logic       inverse_i,
     input logic [3:0] lg_size_i,
     input logic       window_i,
+    input logic       stop_i,
 
+    output logic busy_o,
     output logic done_o,
     output logic last_pass_o,
 
@@ -72,6 +75,8 @@ module ev_kes_pass #(
   logic [1:0] count_q;
   logic [7:0] tag_q;
   logic done_q;
+  logic pending_q;
+  logic handshake;
   logic last;
   logic [1:0] split_index;
   layers_t layers;
@@ -85,21 +90,23 @@ module ev_kes_pass #(
       active_q  <= 1'b0;
       waiting_q <= 1'b0;
       done_q    <= 1'b0;
+      pending_q <= 1'b0;
       tag_q     <= '0;
     end else begin
       done_q <= 1'b0;
+      pending_q <= pass_valid_o && !pass_ready_i;
       if (start_i) begin
         active_q  <= 1'b1;
         waiting_q <= 1'b0;
-      end else if (active_q && !waiting_q && pass_ready_i) begin
+      end else if (handshake) begin
         waiting_q <= 1'b1;
         tag_q <= tag_q + 8'd1;
       end else if (active_q && waiting_q && pass_done_valid_i) begin
         waiting_q <= 1'b0;
-        if (last) begin
-          active_q <= 1'b0;
-          done_q   <= 1'b1;
-        end
+        if (last || stop_i) active_q <= 1'b0;
+        if (last) done_q <= 1'b1;
+      end else if (active_q && !waiting_q && !pending_q && stop_i) begin
+        active_q <= 1'b0;
       end
     end
   end
@@ -136,7 +143,10 @@ module ev_kes_pass #(
     pass_o.tag = tag_q;
   end
 
-  assign pass_valid_o = active_q && !waiting_q;
+  // A request already raised is held until taken, but no new one rises once stop_i is high
+  assign pass_valid_o = active_q && !waiting_q && (pending_q || !stop_i);
+  assign handshake = pass_valid_o && pass_ready_i;
+  assign busy_o = active_q;
   assign done_o = done_q;
   assign last_pass_o = active_q && last;
 

@@ -78,21 +78,36 @@ package ev_kes_pkg;
     return images;
   endfunction
 
-  localparam int unsigned KappaEntries = 512;
-  typedef const_sym_t [KappaEntries-1:0] kappa_table_t;
+  // kappa_i, the monomial leading coefficient of X_i, is the product of 1 / s_j(v_j) over the set
+  // bits j of i. Indices go up to 256, and a read is the product of two small tables, one for
+  // bits 4:0 and one for bits 8:5, so no table comes near the size of a RAM.
+  localparam int unsigned KappaLowBits = 5;
+  localparam int unsigned KappaHighBits = 4;
+  localparam int unsigned KappaIndexBits = KappaLowBits + KappaHighBits;
+  typedef const_sym_t [(1 << KappaLowBits)-1:0] kappa_part_t;
 
-  // Monomial leading coefficient of X_i: the product of 1 / s_j(v_j) over the set bits j of i
-  function automatic kappa_table_t kappa_table(int unsigned width, int unsigned poly);
+  // 1 / s_j(v_j) for every j, which is kappa at 2^j
+  function automatic basis_table_t basis_inverses(int unsigned width, int unsigned poly);
     basis_table_t anchors;
-    basis_table_t inverses;
-    kappa_table_t result;
+    basis_table_t result;
     anchors = subspace_at_basis(width, poly);
-    for (int unsigned j = 0; j < MaxBasis; j++) inverses[j] = gf_inv(anchors[j], width, poly);
-    for (int unsigned index = 0; index < KappaEntries; index++) begin
+    for (int unsigned j = 0; j < MaxBasis; j++) result[j] = gf_inv(anchors[j], width, poly);
+    return result;
+  endfunction
+
+  // kappa of the index bits first to first + bits - 1, for every value of those bits, or with
+  // inverse set its reciprocal (the product of s_j(v_j) over the same bits)
+  function automatic kappa_part_t kappa_part(int unsigned width, int unsigned poly,
+                                             int unsigned first, int unsigned bits, bit inverse);
+    basis_table_t factors;
+    kappa_part_t  result;
+    factors = inverse ? subspace_at_basis(width, poly) : basis_inverses(width, poly);
+    for (int unsigned index = 0; index < (1 << KappaLowBits); index++) begin
       result[index] = const_sym_t'(1);
-      for (int unsigned j = 0; j < 10; j++) begin
-        if (index[j]) result[index] = gf_mul(result[index], inverses[j], width, poly);
+      for (int unsigned j = 0; j < bits; j++) begin
+        if (index[j]) result[index] = gf_mul(result[index], factors[first+j], width, poly);
       end
+      if (index >= (1 << bits)) result[index] = '0;
     end
     return result;
   endfunction

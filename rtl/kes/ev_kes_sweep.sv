@@ -3,7 +3,10 @@
 // frame of one read per column block that holds an operand, then a write, so the one-port banks
 // never see a read and a write in one cycle. Operands in one block come with one read, which at
 // 16 lanes and more is every window operand. Results wait in a two-entry queue for the write
-// cycle of a later frame. A fill writes one group per cycle.
+// cycle of a later frame. A fill writes one group per cycle. An abort drops the sweep and
+// everything in flight at once. An affine product or product and sum takes x as the values of a
+// polynomial q1 X_1 + q0, which is q1 times the row plus q0 at the transform's points, instead of
+// reading it.
 
 module ev_kes_sweep #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
@@ -34,6 +37,10 @@ module ev_kes_sweep #(
     input logic                  [     SymWidth-1:0] fill_value_a_i,
     input logic                  [     RowWidth-1:0] fill_row_b_i,
     input logic                  [     SymWidth-1:0] fill_value_b_i,
+    input logic                                      affine_i,
+    input logic                  [     SymWidth-1:0] slope_i,
+    input logic                  [     SymWidth-1:0] offset_i,
+    input logic                                      abort_i,
 
     output logic busy_o,
     output logic done_o,
@@ -148,6 +155,10 @@ module ev_kes_sweep #(
   sym_t fill_value_a_q;
   row_t fill_row_b_q;
   sym_t fill_value_b_q;
+  logic affine_q;
+  sym_t slope_q;
+  sym_t offset_q;
+  slot_syms_t slope_slot_q;
   logic [FrameWidth-1:0] frame_q;
   logic [1:0] phase_q;
   logic [1:0] frame_last_q;
@@ -235,6 +246,8 @@ module ev_kes_sweep #(
       busy_q  <= 1'b0;
       frame_q <= '0;
       phase_q <= '0;
+    end else if (abort_i) begin
+      busy_q <= 1'b0;
     end else if (start_i) begin
       busy_q  <= 1'b1;
       frame_q <= '0;
@@ -268,6 +281,17 @@ module ev_kes_sweep #(
       frame_last_q    <= start_frame_last;
       read_col_q      <= start_read_col;
       read_operands_q <= start_read_operands;
+      affine_q        <= affine_i;
+      slope_q         <= slope_i;
+      offset_q        <= offset_i;
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        slope_slot_q[slot] <= sym_t'(ev_kes_pkg::gf_mul(
+            ev_kes_pkg::const_sym_t'(slope_i),
+            ev_kes_pkg::const_sym_t'(slot),
+            SymWidth,
+            Cfg.field_poly
+        ));
+      end
     end
   end
 
@@ -298,6 +322,8 @@ module ev_kes_sweep #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_q <= '0;
+    end else if (abort_i) begin
+      tag_q <= '0;
     end else begin
       tag_q[0] <= '{valid: read_issue, last: read_last_of_group, index: read_index};
       for (int unsigned stage = 1; stage < Latency; stage++) tag_q[stage] <= tag_q[stage-1];
@@ -319,8 +345,30 @@ module ev_kes_sweep #(
   slot_syms_t product_q;
   slot_syms_t z2_q;
   slot_syms_t result;
+  group_t arrive_group_q;
+  row_t group_row;
+  sym_t row_product;
+  sym_t row_product_q;
 
-  assign arrival = tag_q[Latency-1];
+  assign group_row = row_t'(arrive_group_q) << 3;
+
+  assign arrival   = tag_q[Latency-1];
+
+  // Affine operand: q1 times the group's first row here, the slot's part and q0 in stage one
+  ev_gf_mul #(
+      .Width(SymWidth),
+      .Poly (Cfg.field_poly)
+  ) u_row_mul (
+      .a_i(slope_q),
+      .b_i(sym_t'(group_row)),
+      .p_o(row_product)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) arrive_group_q <= '0;
+    else if (arrival.valid && arrival.last) arrive_group_q <= arrive_group_q + group_t'(1);
+    if (arrival.valid && arrival.last) row_product_q <= row_product;
+  end
   assign arrival_operands = read_operands_q[arrival.index];
 
   for (genvar slot = 0; slot < Slots; slot++) begin : g_mul
@@ -340,7 +388,8 @@ module ev_kes_sweep #(
     if (arrival.valid && arrival_operands.z) z_q <= column_of(rsp_i, col_z_q);
     if (stage1_q) begin
       for (int unsigned slot = 0; slot < Slots; slot++) begin
-        operand_q[slot] <= squared ? square(x_q[slot]) : x_q[slot];
+        operand_q[slot] <= affine_q ? (row_product_q ^ offset_q ^ slope_slot_q[slot]) :
+            squared ? square(x_q[slot]) : x_q[slot];
       end
       y1_q <= y_q;
       z1_q <= z_q;
@@ -359,6 +408,10 @@ module ev_kes_sweep #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      stage1_q <= 1'b0;
+      stage2_q <= 1'b0;
+      stage3_q <= 1'b0;
+    end else if (abort_i) begin
       stage1_q <= 1'b0;
       stage2_q <= 1'b0;
       stage3_q <= 1'b0;
@@ -386,7 +439,7 @@ module ev_kes_sweep #(
     if (!rst_ni) begin
       queue_count_q <= '0;
       written_q <= '0;
-    end else if (start_i) begin
+    end else if (start_i || abort_i) begin
       queue_count_q <= '0;
       written_q <= '0;
     end else begin
@@ -464,7 +517,7 @@ module ev_kes_sweep #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) req_valid_q <= 1'b0;
-    else req_valid_q <= req_valid;
+    else req_valid_q <= req_valid && !abort_i;
   end
 
   always_ff @(posedge clk_i) begin
@@ -483,7 +536,7 @@ module ev_kes_sweep #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) done_q <= 1'b0;
-    else done_q <= busy_q && (fill ? fill_last : read_last);
+    else done_q <= busy_q && !abort_i && (fill ? fill_last : read_last);
   end
 
   assign done_o = done_q;

@@ -27,6 +27,7 @@ module ev_kes_lint_top #(
     input logic rst_ni,
     input logic cmd_valid_i,
     output logic cmd_ready_o,
+    input logic stop_i,
     // The bit vectors are wider than the structs of any build
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [63:0] cmd_bits_i,
@@ -76,6 +77,7 @@ module ev_kes_lint_top #(
       .cmd_valid_i(cmd_valid_i),
       .cmd_ready_o(cmd_ready_o),
       .cmd_i(kes_cmd_t'(cmd_bits_i[$bits(kes_cmd_t)-1:0])),
+      .stop_i(stop_i),
       .coef_valid_i(coef_valid_i),
       .coef_ready_o(coef_ready_o),
       .coef_i(coef_i),

@@ -40,6 +40,7 @@ module tb_ev_kes #(
   logic cmd_valid = 1'b0;
   logic cmd_ready;
   kes_cmd_t cmd = '0;
+  logic stop = 1'b0;
   logic coef_valid = 1'b0;
   logic coef_ready;
   sym_t coef = '0;
@@ -74,6 +75,7 @@ module tb_ev_kes #(
       .cmd_valid_i(cmd_valid),
       .cmd_ready_o(cmd_ready),
       .cmd_i(cmd),
+      .stop_i(stop),
       .coef_valid_i(coef_valid),
       .coef_ready_o(coef_ready),
       .coef_i(coef),
@@ -115,11 +117,14 @@ module tb_ev_kes #(
   row_beat_t beat;
   logic xf_busy;
   logic stray;
-  logic grant = 1'b1;
+  logic grant;
 
   bit random_grant = 1'b1;
+  bit hold_grant = 1'b0;
+  logic grant_random = 1'b1;
 
-  always @(negedge clk) grant <= !random_grant || ($urandom_range(3) != 0);
+  always @(negedge clk) grant_random <= !random_grant || ($urandom_range(3) != 0);
+  assign grant = !hold_grant && grant_random;
 
   ev_xform #(
       .Cfg(Cfg),
@@ -219,6 +224,43 @@ module tb_ev_kes #(
     end
   end
 
+  // Events that a stop is timed against, and the stop rules at the port
+  int dones = 0;
+  bit last_done_fail = 1'b0;
+  longint unsigned done_cycle = 0;
+  longint unsigned pass_done_cycle = 0;
+  longint unsigned coef_last_cycle = 0;
+  logic kes_pass_valid_q = 1'b0;
+  logic kes_pass_taken_q = 1'b0;
+  int stopped_waiting = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (done_valid) begin
+        dones++;
+        done_cycle = cycle;
+        last_done_fail = done.fail;
+      end
+      if (kes_pass_done_valid) pass_done_cycle = cycle;
+      if (coef_valid && coef_ready && coef_last) coef_last_cycle = cycle;
+      if (kes_pass_valid_q && !kes_pass_taken_q && !kes_pass_valid) begin
+        $display("ERROR: pass request withdrawn before it was taken at cycle %0d", cycle);
+        errors++;
+      end
+      if (stop && kes_pass_valid && !kes_pass_ready) stopped_waiting++;
+      if (stop && kes_pass_valid && !kes_pass_valid_q) begin
+        $display("ERROR: pass request raised while stop_i is high at cycle %0d", cycle);
+        errors++;
+      end
+      if (stop && cmd_ready) begin
+        $display("ERROR: command ready while stop_i is high at cycle %0d", cycle);
+        errors++;
+      end
+    end
+    kes_pass_valid_q <= kes_pass_valid;
+    kes_pass_taken_q <= kes_pass_valid && kes_pass_ready;
+  end
+
   // Reference model
   ev_gf gf;
   ev_fft fft;
@@ -240,6 +282,19 @@ module tb_ev_kes #(
     return value;
   endfunction
 
+  // Hooks of run_solve for the stop test: stop_i high for idle_stop cycles while the command
+  // waits, and stop_i raised after stream_stop_at locator coefficients
+  int idle_stop = 0;
+  int stream_stop_at = -1;
+
+  // Random r_0 of exactly the given degree, zero above it
+  function automatic ev_vec_t random_poly(int size, int degree);
+    ev_vec_t poly = new[size];
+    foreach (poly[i])
+    poly[i] = (i < degree) ? random_symbol() : (i == degree) ? random_nonzero() : '0;
+    return poly;
+  endfunction
+
   // Drive one solve and collect the result
   task automatic run_solve(input ev_vec_t omega, input int lg_t, input int lg_n, input int erasures,
                            output bit fail, output int degree, output ev_vec_t locator,
@@ -248,6 +303,7 @@ module tb_ev_kes #(
     longint unsigned start;
     ev_sym_t collected[$];
     bit finished = 0;
+    int dones_before = dones;
 
     @(negedge clk);
     cmd_valid = 1'b1;
@@ -255,6 +311,15 @@ module tb_ev_kes #(
     cmd.lg_t = 4'(lg_t);
     cmd.lg_n = 4'(lg_n);
     cmd.erasures = 16'(erasures);
+    if (idle_stop > 0) begin
+      stop = 1'b1;
+      repeat (idle_stop) @(negedge clk);
+      stop = 1'b0;
+      if (dones != dones_before || kes_busy) begin
+        $display("ERROR: %s: stop while idle started something", test_name);
+        errors++;
+      end
+    end
     do @(posedge clk); while (!cmd_ready);
     start = cycle;
     @(negedge clk);
@@ -291,8 +356,12 @@ module tb_ev_kes #(
     degree = int'(done.degree);
     @(negedge clk);
     if (!fail) begin
+      bit in_done_cycle = 1;
       while (!finished) begin
         loc_ready = ($urandom_range(3) != 0);
+        // Raised from the first cycle after the done at the earliest, as ev_seq's register would
+        if (!in_done_cycle && collected.size() == stream_stop_at) stop = 1'b1;
+        in_done_cycle = 0;
         @(posedge clk);
         if (loc_valid && loc_ready) begin
           collected.push_back(ev_sym_t'(loc_coef));
@@ -306,6 +375,15 @@ module tb_ev_kes #(
         @(negedge clk);
       end
       loc_ready = 1'b0;
+      // A stop during the stream lets it end, and no second done follows
+      if (stop) begin
+        repeat (3) @(negedge clk);
+        if (kes_busy || dones != dones_before + 1) begin
+          $display("ERROR: %s: busy or a second done after a stream with stop_i high", test_name);
+          errors++;
+        end
+        stop = 1'b0;
+      end
     end
     locator = new[collected.size()];
     foreach (collected[i]) locator[i] = collected[i];
@@ -422,6 +500,303 @@ module tb_ev_kes #(
     end
   endtask
 
+  // Stop of a solve in progress. The stop rises on the entry into a controller phase, while a
+  // pass is in flight, or while a pass request waits for the grant, and stays high until the
+  // done, as ev_seq drives it. The r_0 column is always sent in full, as ev_seq sends it.
+  typedef enum int {
+    StopAtPhase,
+    StopInPass,
+    StopPending
+  } stop_kind_e;
+
+  localparam int StopBound = 64;
+  localparam int PhaseCount = 28;
+  // Controller phases in the order of ev_kes_ctrl's phase_e
+  string phase_names[PhaseCount] = '{
+      "idle",
+      "clear",
+      "init_a",
+      "init_t",
+      "load",
+      "check",
+      "lambda",
+      "mu",
+      "first_fwd",
+      "newton_mul",
+      "newton_inv",
+      "newton_shift",
+      "newton_fwd",
+      "quot_mul",
+      "quot_inv",
+      "quot_shift",
+      "quot_fwd",
+      "update_r",
+      "update_t",
+      "final_inv",
+      "add_t",
+      "copy_t",
+      "move_t",
+      "rotate",
+      "done",
+      "stream",
+      "stop",
+      "peek"
+  };
+  int stop_phase_hits[PhaseCount];
+  int stop_in_pass = 0;
+  int stop_pending = 0;
+  int stop_mid_column = 0;
+  int stop_before_column = 0;
+  longint unsigned stop_worst = 0;
+
+  function automatic int ctrl_phase();
+    return int'(u_kes.u_ctrl.phase_q);
+  endfunction
+
+  task automatic run_stop_case(input int n, input int k, input int erasures, input int errors_count,
+                               input stop_kind_e kind, input int target, input int skip,
+                               input int offset, input int gap = 0);
+    ev_code code = new(fft, n, k);
+    ev_vec_t data = new[k];
+    ev_vec_t column;
+    ev_vec_t omega;
+    bit erased[];
+    int placed;
+    int t;
+    int dones_before;
+    int passes_before;
+    int coefs_taken;
+    int coefs_at_stop;
+    int waiting_before;
+    int phase_at_stop;
+    bit stopped;
+    bit column_started;
+    longint unsigned stop_cycle;
+    longint unsigned reference;
+    longint unsigned latency;
+    string label;
+
+    foreach (data[i]) data[i] = random_symbol();
+    column = code.encode(data);
+    erased = new[n];
+    placed = 0;
+    while (placed < erasures) begin
+      int position = $urandom_range(n - 1);
+      if (!erased[position]) begin
+        erased[position] = 1;
+        placed++;
+      end
+    end
+    placed = 0;
+    while (placed < errors_count) begin
+      int position = $urandom_range(n - 1);
+      if (!erased[position]) begin
+        column[position] ^= random_nonzero();
+        placed++;
+      end
+    end
+    code.set_erasures(erased);
+    omega = code.omega(column);
+    t = code.t;
+    if (gap > 0) omega = random_poly(t, t - gap);
+    label = $sformatf(
+        "stop (%0d, %0d) f=%0d e=%0d kind %s target %0d skip %0d offset %0d",
+        n,
+        k,
+        erasures,
+        errors_count,
+        kind.name(),
+        target,
+        skip,
+        offset
+    );
+
+    @(negedge clk);
+    cmd_valid = 1'b1;
+    cmd = '0;
+    cmd.lg_t = 4'(code.r);
+    cmd.lg_n = 4'(code.lg_big_n);
+    cmd.erasures = 16'(erasures);
+    do @(posedge clk); while (!cmd_ready);
+    dones_before = dones;
+    passes_before = passes;
+    coefs_taken = 0;
+    coefs_at_stop = 0;
+    waiting_before = stopped_waiting;
+    stopped = 0;
+    stop_cycle = 0;
+    phase_at_stop = -1;
+    column_started = 0;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+
+    fork
+      // The whole column, with random gaps, whatever happens to the solve
+      begin
+        for (int i = 0; i < t; i++) begin
+          while ($urandom_range(3) == 0) @(negedge clk);
+          coef_valid = 1'b1;
+          coef = sym_t'(omega[i]);
+          coef_last = (i == t - 1);
+          do @(posedge clk); while (!coef_ready);
+          coefs_taken++;
+          @(negedge clk);
+          coef_valid = 1'b0;
+          coef_last  = 1'b0;
+        end
+      end
+      // The stop, held until the done
+      begin
+        int entries = 0;
+        int previous = 0;
+        bit armed = 0;
+        while (!stopped && dones == dones_before) begin
+          @(negedge clk);
+          case (kind)
+            StopAtPhase: begin
+              if (ctrl_phase() == target && previous != target) begin
+                if (entries == skip) armed = 1;
+                entries++;
+              end
+              previous = ctrl_phase();
+              if (armed) begin
+                if (offset == 0) stopped = 1;
+                else offset--;
+              end
+            end
+            StopInPass: begin
+              if (passes - passes_before > skip && u_fwd.held_q) stopped = 1;
+            end
+            default: begin
+              // The request must have been up at a clock edge already
+              if (hold_grant && kes_pass_valid && kes_pass_valid_q) stopped = 1;
+              if (passes - passes_before >= skip) hold_grant = 1'b1;
+            end
+          endcase
+          if (stopped) begin
+            stop = 1'b1;
+            stop_cycle = cycle;
+            phase_at_stop = ctrl_phase();
+            coefs_at_stop = coefs_taken;
+            column_started = (coefs_taken > 0);
+          end
+        end
+        // A waiting request stays up while the grant is held back (checked by the monitor)
+        if (stopped && kind == StopPending) begin
+          repeat (30) @(negedge clk);
+          if (stopped_waiting - waiting_before < 30) begin
+            $display("ERROR: %s: request waiting under the stop in %0d cycles of 30", label,
+                     stopped_waiting - waiting_before);
+            errors++;
+          end
+          hold_grant = 1'b0;
+        end
+        while (dones == dones_before) begin
+          @(negedge clk);
+          if (cycle - stop_cycle > SolveTimeout) begin
+            $display("ERROR: %s: no done after the stop", label);
+            errors++;
+            break;
+          end
+        end
+        stop = 1'b0;
+        hold_grant = 1'b0;
+      end
+    join
+
+    if (!stopped) begin
+      $display("ERROR: %s: solve ended before the stop condition", label);
+      errors++;
+      if (!last_done_fail) begin
+        bit finished = 0;
+        while (!finished) begin
+          loc_ready = 1'b1;
+          @(posedge clk);
+          finished = loc_valid && loc_last;
+          @(negedge clk);
+        end
+        loc_ready = 1'b0;
+      end
+    end else begin
+      // One done with a fail, bounded after the last of the stop, the pass in flight and the
+      // column; then idle, no locator stream, and ready once the stop is low
+      reference = stop_cycle;
+      if (pass_done_cycle > reference) reference = pass_done_cycle;
+      if (coef_last_cycle > reference) reference = coef_last_cycle;
+      latency = done_cycle - reference;
+      if (latency > stop_worst) stop_worst = latency;
+      if (!last_done_fail) begin
+        $display("ERROR: %s: done without a fail after the stop", label);
+        errors++;
+      end
+      if (latency > StopBound) begin
+        $display("ERROR: %s: done %0d cycles after the stop, pass and column", label, latency);
+        errors++;
+      end
+      repeat (20) begin
+        @(negedge clk);
+        if (loc_valid || kes_busy || !cmd_ready) begin
+          $display("ERROR: %s: stream, busy or not ready after a stopped solve", label);
+          errors++;
+          break;
+        end
+      end
+      if (dones != dones_before + 1) begin
+        $display("ERROR: %s: %0d dones", label, dones - dones_before);
+        errors++;
+      end
+      if (phase_at_stop >= 0) stop_phase_hits[phase_at_stop]++;
+      if (kind == StopInPass) stop_in_pass++;
+      if (kind == StopPending) stop_pending++;
+      if (phase_at_stop == 4 && coefs_at_stop > 0 && coefs_at_stop < t) stop_mid_column++;
+      if (!column_started) stop_before_column++;
+      $display("%s%s", $sformatf("stop: %s in phase %s, %0d of %0d coefficients taken,",
+                                 kind.name(), phase_names[phase_at_stop], coefs_at_stop, t),
+               $sformatf(" done %0d cycles after the stop and %0d after the last pass or column",
+                         done_cycle - stop_cycle, latency));
+    end
+    solves++;
+  endtask
+
+  // A random r_0 whose degree is T - gap, so that the first step has a quotient of degree gap
+  // and takes Newton steps. Compared with the model's solver only.
+  task automatic run_poly_case(input int n, input int k, input int erasures, input int gap);
+    ev_code code = new(fft, n, k);
+    ev_vec_t omega = random_poly(code.t, code.t - gap);
+    ev_solve_result expected;
+    bit fail;
+    int degree;
+    ev_vec_t locator;
+    longint unsigned cycles;
+    string label = $sformatf("r_0 of degree T - %0d, (%0d, %0d) f=%0d", gap, n, k, erasures);
+
+    expected = model.solve_key_equation(omega, erasures, code.beta_star);
+    run_solve(omega, code.r, code.lg_big_n, erasures, fail, degree, locator, cycles);
+    solves++;
+    if (fail != (expected.status == EV_SOLVE_INCONSISTENT)) begin
+      $display("ERROR: %s: fail %0b, model status %s", label, fail, expected.status.name());
+      errors++;
+    end else if (!fail) begin
+      ev_vec_t model_locator = ev_kes::trim(expected.locator);
+      if (degree != ev_kes::degree(model_locator) || locator.size() != degree + 1) begin
+        $display("ERROR: %s: degree %0d, model degree %0d", label, degree, ev_kes::degree(
+                 model_locator));
+        errors++;
+      end else begin
+        foreach (locator[i]) begin
+          if (locator[i] != model_locator[i]) begin
+            $display("ERROR: %s: coefficient %0d is %h, model %h", label, i, locator[i],
+                     model_locator[i]);
+            errors++;
+            break;
+          end
+        end
+      end
+    end
+    if (fail) beyond_fail++;
+    else beyond_ok++;
+  endtask
+
   // VERIFY location: the syndrome itself, or its top 256 coefficients above T = 256, with no
   // erasures, must locate exactly the errors within min(T, 256) / 2
   task automatic run_verify_case(input int n, input int k, input int errors_count);
@@ -513,6 +888,8 @@ module tb_ev_kes #(
     end
   endtask
 
+  int gap_list[] = '{2, 3, 4, 5, 8, 9, 16, 17};
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     void'($value$plusargs("seed=%d", seed));
@@ -545,6 +922,18 @@ module tb_ev_kes #(
           run_code(16, 8, 6, 3);
           run_code(64, 48, 12, 4);
           run_code(128, 64, 3, 1, 16);
+        end
+      end
+      "gaps": begin
+        // Quotients of degree 2 to 17 in the first step: one to four Newton steps
+        foreach (gap_list[i]) begin
+          if (SymWidth == 16) begin
+            run_poly_case(1024, 768, 0, gap_list[i]);
+            run_poly_case(64, 48, 3, gap_list[i]);
+          end else begin
+            run_poly_case(128, 64, 0, gap_list[i]);
+            run_poly_case(64, 48, 3, gap_list[i]);
+          end
         end
       end
       "verify": begin
@@ -583,6 +972,64 @@ module tb_ev_kes #(
         within_solves = 0;
         run_case(256, 192, 0, 32);
         run_case(32, 24, 4, 2);
+      end
+      "stop": begin
+        // Idle: no command taken while stop_i is high, then a normal solve
+        idle_stop = 40;
+        run_case(64, 48, 2, 3);
+        idle_stop = 0;
+        // During the locator stream: it runs to its last coefficient
+        stream_stop_at = 2;
+        run_case(256, 192, 0, 20);
+        stream_stop_at = 0;
+        run_case(32, 24, 0, 4);
+        stream_stop_at = -1;
+        // Every phase of a step, a few entries in, each followed by a normal solve. The Newton
+        // phases only come with a quotient of degree 2 or more, so those solves start with a
+        // degree gap.
+        for (int phase = 1; phase <= 27; phase++) begin
+          if (phase inside {[24 : 26]}) continue;
+          run_stop_case(256, 192, 8, 20, StopAtPhase, phase,
+                        (phase <= 4 || phase inside {7, [9 : 16]}) ? 0 : $urandom_range(2),
+                        (phase inside {3, 5, 7, 23, 27}) ? 0 : $urandom_range(3),
+                        (phase inside {7, [9 : 16]}) ? 5 : 0);
+          run_case(32, 24, 2, 3);
+        end
+        // An inversion and a coefficient read in flight
+        run_stop_case(256, 192, 8, 20, StopAtPhase, 6, 1, 8);
+        run_stop_case(256, 192, 8, 20, StopAtPhase, 27, 1, 2);
+        // Mid-column and before the column
+        run_stop_case(64, 48, 0, 6, StopAtPhase, 4, 0, 9);
+        run_stop_case(64, 48, 0, 6, StopAtPhase, 1, 0, 0);
+        // A pass in flight, and a pass request waiting for the grant
+        repeat (6) begin
+          run_stop_case(256, 192, 4, 25, StopInPass, 0, $urandom_range(150), 0);
+          run_case(32, 24, 0, 4);
+        end
+        repeat (4) begin
+          run_stop_case(256, 192, 4, 25, StopPending, 0, $urandom_range(150), 0);
+          run_case(32, 24, 0, 4);
+        end
+        // The largest transforms
+        run_stop_case(1024, 768, 200, 20, StopInPass, 0, 40, 0);
+        run_stop_case(1024, 768, 200, 20, StopAtPhase, 17, 1, 0);
+        run_case(1024, 768, 192, 30);
+        for (int phase = 1; phase <= 27; phase++) begin
+          if (!(phase inside {[24 : 26]}) && stop_phase_hits[phase] == 0) begin
+            $display("ERROR: no stop in phase %s", phase_names[phase]);
+            errors++;
+          end
+        end
+        if (stop_in_pass == 0 || stop_pending == 0 || stop_mid_column == 0 ||
+            stop_before_column == 0) begin
+          $display(
+              "ERROR: stop cases missing: %0d in a pass, %0d waiting, %0d mid-column, %0d before",
+              stop_in_pass, stop_pending, stop_mid_column, stop_before_column);
+          errors++;
+        end
+        $display(
+            "stop: worst done %0d cycles after the stop, pass in flight and column (bound %0d)",
+            stop_worst, StopBound);
       end
       "perf": begin
         random_grant = 1'b0;
