@@ -20,9 +20,10 @@ ev_seq sets the mode in ``cfg_i`` (``fix_cfg_t``) and holds it for a whole pass:
    * - ``FixOff``
      - Requests pass unchanged, 3 cycles late.
    * - ``FixForney``
-     - In a scratchpad write, every slot whose row is in B has its LANES/4
-       symbols multiplied by that row's Forney factor F_e. Other slots, and
-       reads, pass unchanged.
+     - In a scratchpad write, every enabled slot has its LANES/4 symbols
+       multiplied by its row's Forney factor. That factor is F_e for a row e in
+       B and one for any other row (see below), so only rows in B change.
+       Reads pass unchanged.
    * - ``FixCheck``
      - Every buffer-port write is checked. A nonzero symbol at a row from
        ``erasures`` (f) to ``rows`` - 1 (T - 1) and a column below
@@ -56,23 +57,39 @@ Forney pipeline
    * - t
      - The request arrives from ev_xform. For a write in ``FixForney`` mode,
        ``forney_req_row_o`` carries the eight slot rows to ev_loc in the same
-       cycle (``forney_req_valid_o`` high). Each slot's bit of ``bad_rows_i`` is
-       looked up and registered with the request.
+       cycle (``forney_req_valid_o`` high).
    * - t + 1
      - The request moves on.
    * - t + 2
-     - ``forney_factor_i`` holds the eight factors. Each symbol of a slot in B is
-       multiplied by its slot's factor and the result is registered.
+     - ``forney_factor_i`` holds the eight factors. Each symbol of an enabled slot of
+       a ``FixForney`` write is multiplied by its slot's factor and the result is
+       registered.
    * - t + 3
      - ``spad_req_valid_o`` and ``spad_req_o`` present the request to ev_spad.
 
+ev_fix does not look up B. ev_loc's Forney table holds one at every row below N that
+is not in B, because LocBuild sets the whole table to one before it writes the factors
+of B (see ev_loc, Tables). The product with one leaves a symbol as it was, so ev_fix
+multiplies every enabled slot and has no bitmap select at all, where a lookup would
+take eight 4,096-to-1 selects at the default build. ``make synth-unit-fix`` gives
+33,831 cells (4,315 um2) after synthesis, against 95,488 cells (9,918 um2) with the
+lookups. This relies on a LocBuild for the
+current B before any ``FixForney`` pass, which the decode program of ev_seq issues
+after every change of B. The input ``bad_rows_i`` is kept so that the port list stays
+as ev_top wires it, and only a simulation assertion reads it (a row outside B must
+get the factor one).
+
 The rows go to ev_loc straight from ev_xform's request register, and ev_loc must
 return the factors from registers (its table read data), because the multiplier
-takes the whole of cycle t + 2. The factors are only used for rows in B, so ev_loc
-may return anything for the other slots. A request can enter every cycle. The data
-registers load only with a request, and a read keeps the previous write data on
-``spad_req_o.wdata``, so the write data lines of ev_spad only toggle on writes. The
-pipeline holds 2 x LANES multipliers, 32 in the default build.
+takes cycle t + 2. The multiply stays in the cycle the factors arrive. Giving it a
+stage of its own would need a fourth pipeline stage (``FixLatency`` = 4), which
+ev_top and ev_xform's scratchpad latency would have to follow, or factors one cycle
+earlier, which the table's registered read cannot give. The path starts at ev_loc's
+output register and ends at ``spad_req_o``, a field multiply and a 2-to-1 select.
+A request can enter every cycle. The data registers load only with a request, and a
+read keeps the previous write data on ``spad_req_o.wdata``, so the write data lines of
+ev_spad only toggle on writes. The pipeline holds 2 x LANES multipliers, 32 in the
+default build.
 
 Omega check
 -----------
@@ -157,7 +174,7 @@ Ports
      - Their factors from ev_loc, two cycles later.
    * - ``bad_rows_i``
      - in
-     - B, one bit per row.
+     - B, one bit per row. Read only by a simulation assertion.
    * - ``result_o``
      - out
      - ``fix_result_t``: ``fail``, ``first_col``.
@@ -175,7 +192,7 @@ Assertions
 ----------
 
 ``cfg_i`` holds while ``busy_o`` is high, a Forney request comes only in
-``FixForney`` mode, ``fail`` stays set and ``first_col`` never rises until
+``FixForney`` mode, a scaled slot whose row is outside B gets the factor one, ``fail`` stays set and ``first_col`` never rises until
 ``clear_i``, ``first_col`` below all ones implies ``fail``, an output request has a
 known direction, and the Forney factors are known whenever a slot uses them.
 
@@ -187,8 +204,9 @@ checks every cycle against a behavioural reference written from the rules above.
 Each pass picks a mode, T = 2^r below 2^lg_n_max, f from 0 to T, ``col_from`` (zero,
 random, near the start and near the end of the tile), ``col_count`` (the tile width,
 or random in one pass of three), B (empty, full or random) and a
-random Forney table, which the testbench serves with the two-cycle latency and random
-data in every other cycle. Requests follow ev_xform's access shapes (three-layer,
+Forney table that is random for the rows in B and one elsewhere, as ev_loc leaves it,
+which the testbench serves with the two-cycle latency and random data in every other
+cycle. The reference leaves rows outside B unchanged without using the table. Requests follow ev_xform's access shapes (three-layer,
 two-layer, two-layer at 0, one-layer, copy) or scatter their slots at random, with
 random ``slot_en`` in one request of ten, random gaps, and buffer rows up to 2T so
 that rows at and above T occur. Buffer data is zero except at a few places. The
@@ -218,6 +236,7 @@ of most passes and in mid-stream, once in 8 or once in 200 cycles.
 
 ``make fix-unit`` runs the four tests at m = 16 with 16 and 4 lanes and at m = 8 with
 32 lanes, and ``make sweep-fix`` at m = 16 and m = 8 with 4, 8, 16 and 32 lanes.
-``make lint-fix`` and ``make elab-fix`` check the unit alone, because ev_top does not
-instantiate it yet. The ev_xform testbench also runs its own tests through ev_fix
-(see ev_xform's Verification).
+``make lint-fix`` and ``make elab-fix`` check the unit alone. The ev_xform testbench
+also runs its own tests through ev_fix, with every row in B and every factor one (see
+ev_xform's Verification). Forney values from ev_loc's real table reach ev_fix only in
+the top-level RECOVER and REPAIR tests.

@@ -89,17 +89,21 @@ Tables
        Read on the scale port. A row is taken modulo the table size.
    * - Forney
      - 2^lg_n_max
-     - F_e for e in B after LocBuild. Read on the Forney port. Rows outside B hold
-       stale values.
+     - After LocBuild, F_e for a row e in B and one for every other row below N.
+       Read on the Forney port. ev_fix multiplies every slot of a Forney write by
+       its factor, so the ones leave the rows outside B unchanged.
 
 Each table is eight ``ev_ram_1p`` banks selected by row bits 2:0. A read presents the
-rows of the eight slots of an access. Every bank takes the address of a slot that
-falls in it, the RAM output is steered back to the slots, and the factors leave a
+rows of the eight slots of an access. Every bank takes the address of the slots that
+fall in it, the RAM output is steered back to the slots, and the factors leave a
 register exactly two cycles (``ScaleLatency``) after the request, so ev_fix can use
 them without a further stage. Rows of one read that share bits 2:0 must be the same
-row. The pass shapes that read the tables (the scale pass at layer 0 and the last
-pass of a forward transform, which runs layer 0) only repeat rows. Tables are
-written only between passes and read only during them.
+row, so a bank's address is the OR of the addresses of its matching slots. That is an
+AND-OR of depth four instead of a chain of eight selects, on the path from ev_xform's
+request register through ev_fix to the RAM address. The pass shapes that read the
+tables (the scale pass at layer 0 and the last pass of a forward transform, which runs
+layer 0) only repeat rows. Tables are written only between passes and read only
+during them.
 
 LocBuild
 --------
@@ -112,8 +116,14 @@ rows of B in row order and then the constant 1.
    omega_e into the node of 2^F leaves, so a node is finished every 2^F cycles and
    written as one column (rows 0 to 2^(F+1) - 1) of the level-F work tile and of its
    saved copy. Forming level 2 directly saves the level-1 transforms of the chapter's
-   count.
-2. Tree levels q = F to L - 1. The work tile is transformed by IFFT at 0 and FFT at
+   count. The scanner fetches the byte after the current one a cycle ahead, from a
+   register that holds its index, so the byte select (512 to 1 at lg_n_max = 12) runs
+   from a register to a register. The scan also keeps the lowest and the highest row of B.
+2. Table fill. From the start of formation, the Forney table is set to one, eight rows
+   per cycle for the N rows, while the following steps run. The Forney step waits for
+   it, which never costs a cycle in practice, because N/8 cycles are far fewer than
+   the transforms in between.
+3. Tree levels q = F to L - 2. The work tile is transformed by IFFT at 0 and FFT at
    v_(q+1), both of 2^(q+1) points, which turns each node's values on V_(q+1) into its
    values on v_(q+1) + V_(q+1). The saved copy still holds the values on V_(q+1).
    Parent j is the point-by-point product of nodes 2j and 2j + 1, which share a column
@@ -122,26 +132,49 @@ rows of B in row order and then the constant 1.
    blocks are multiplied slot by slot.) Parent rows below 2^(q+1) come from the saved
    copy and the others from the work tile. The products are written to the next
    level's work tile and saved copy at once, and the arrays alternate between levels.
-3. Root. IFFT at 0 of 2^(L+1) points gives the coefficients of Lambda_B.
-4. Derivative and fold. For each group of eight coefficients, ev_loc reads its own
+4. Root product. The top level needs no transform. The root has degree f <= 2^L, and
+   Lambda_B - c s_L(x), with c = 1 when f = 2^L and c = 0 otherwise, has degree below
+   2^L. It equals Lambda_B on V_L, where s_L vanishes, so the values on V_L, which the
+   two children's saved copies already give, fix its coefficients. The coefficient of
+   X_(2^L) is c s_L(v_L), because X_(2^L) = s_L(x) / s_L(v_L). The products of the two
+   children are written as root rows 0 to 2^L - 1, and rows 2^L to 2^(L+1) - 1 get
+   c s_L(v_L) and zeros. For L <= 2 the formation writes the root directly, with its
+   values on V_(L+1).
+5. Root. IFFT at 0 of 2^L points (2^(L+1) for L <= 2) gives the coefficients of
+   Lambda_B.
+6. Derivative and fold. For each group of eight coefficients, ev_loc reads its own
    group and the group 2^t above for every clear bit t of the group index. The terms
    of the derivative inside the group use the constants Dh_0 to Dh_2 and the others
    Dh_(t+3), so the sum is one multiply and one XOR per read and slot. lambda_T
    enters coefficient 0 of the derivative (times Dh_r) and of the folded coset input
-   (times s_r-hat(beta*)). The rest of both tiles is then zeroed.
-5. FFT_T at beta* on the coset tile, and FFT_N at 0 on the derivative tile.
-6. The coset values are copied into the scale table, eight rows per cycle.
-7. Forney. Each group of eight rows with a bit of B set is read once, and its rows
-   in B enter a pipeline one per cycle: the coset term s_r-hat(omega_e) +
-   s_r-hat(v_lgN) (an XOR of basis images selected by the row bits), the product with
-   Lambda_B'(omega_e), a six-stage inverter (four at m = 8), and the product with Dh_r.
+   (times s_r-hat(beta*)). The rest of both tiles, as far as their transforms read, is
+   then zeroed.
+7. FFT_T at beta* on the coset tile. Lambda_B' is only needed at the rows of B. When B
+   lies in one chunk c and T >= 8, FFT_T at omega_cT on the derivative tile gives
+   Lambda_B'(omega_cT + omega_i) in row i, and the Forney step reads row e at row e
+   mod T. Otherwise FFT_N at 0 gives Lambda_B' at every position. Both give the same
+   values, because the coefficients above T are zero.
+8. The coset values are copied into the scale table, eight rows per cycle.
+9. Forney. The walk visits one group of eight rows per cycle, with the next group's
+   bitmap byte in a register a cycle ahead, and reads each group with a bit of B set
+   once. The reads run up to four groups ahead of the emitter, and their values wait
+   in a four-entry FIFO. The emitter sends the rows in B into a pipeline one per
+   cycle: the coset term s_r-hat(omega_e) + s_r-hat(v_lgN) (an XOR of basis images
+   selected by the row bits), the product with Lambda_B'(omega_e), a six-stage
+   inverter (four at m = 8), and the product with Dh_r.
+
+For example, with (16, 8) and B = {0, 1, ..., 7} (f = 8 = 2^3, so c = 1 and L = 3),
+formation builds two nodes of four leaves on V_3, the root product writes their
+products as rows 0 to 7, s_3(v_3) as row 8 and zeros in rows 9 to 15, and an IFFT of
+eight points gives the coefficients. B lies in chunk 0, so FFT_8 at omega_0 gives the
+values of Lambda_B'.
 
 The inverter raises to 2^m - 2 with the Itoh-Tsujii chain on the bits of m - 1: each
 stage is a fixed power-of-two map (XORs) and one multiply, and there is no divide.
 Dh_j is computed at elaboration from the field polynomial, and the basis images come
 from ``ev_twid_table_pkg``, so the unit has no generated table of its own.
 
-For (4096, 2048) with 2,048 rows erased (f = T = 2,048, L = 11) at 16 lanes, the passes
+For (4096, 2048) with chunk 0 erased (f = T = 2,048, L = 11) at 16 lanes, the passes
 are:
 
 .. list-table::
@@ -152,26 +185,25 @@ are:
      - Points
      - Count
      - Passes each
-   * - tree, levels 2 to 10, IFFT and FFT
-     - 8 to 2,048
-     - 18
-     - 1 to 4, 48 in all
+   * - tree, levels 2 to 9, IFFT and FFT
+     - 8 to 1,024
+     - 16
+     - 1 to 4, 40 in all
    * - root IFFT
-     - 4,096
+     - 2,048
      - 1
      - 4
    * - coset FFT_T at beta*
      - 2,048
      - 1
      - 4
-   * - FFT_N of Lambda_B'
-     - 4,096
+   * - FFT_T of Lambda_B' at omega_0
+     - 2,048
      - 1
      - 4
 
-That is 60 passes. Levels with at most LANES/4 nodes are narrow, and at 16 lanes the
-top level (two nodes) uses half of its column block, so its two transforms take twice
-the cycles of their butterflies.
+That is 52 passes. Levels with at most LANES/4 nodes are narrow. With B spread over
+both chunks, the last transform is FFT_N at 0 of 4,096 points, also in four passes.
 
 LocRoots
 --------
@@ -184,7 +216,9 @@ rows outside B. The command fails when the zero count differs from ``degree``, a
 is a padding row, no zero lies outside B, or |B| plus the new zeros exceeds T (|B| is
 ``bad_count_i`` at the command). Otherwise a second sweep reads the tile again and
 marks the new roots in row order, one per handshake. ``roots`` and ``new_roots``
-report the counts in either case.
+report the counts in either case. LocRoots uses lg T only for the bound on |B| plus the new
+zeros, so it also takes lg T = lg N, which VERIFY sends to lift that bound (LocBuild
+and LocDelta need lg T < lg N).
 
 LocDelta
 --------
@@ -196,8 +230,9 @@ pass and g_j = 1.
 Cycles
 ------
 
-Measured by ``make loc-unit-m16_l16`` (test ``big``, the ``perf`` lines of its log),
-from the command handshake to the done pulse, with every pass forwarded at once:
+Measured by ``make loc-unit-m16_l16`` (test ``big``, the ``perf`` and ``build`` lines of
+its log), from the command handshake to the done pulse, with every pass forwarded at
+once:
 
 .. list-table::
    :header-rows: 1
@@ -207,10 +242,10 @@ from the command handshake to the done pulse, with every pass forwarded at once:
      - Cycles
      - Target
    * - (4096, 2048), chunk 0 erased (f = 2,048), 16 lanes
-     - 45,916
+     - 32,184
      - 60,000
    * - (4096, 2048), 1,500 random rows, 16 lanes
-     - 46,107
+     - 35,021
      - not specified
 
 The chunk 0 case spends its cycles as follows (the ``perf: step`` lines):
@@ -225,35 +260,46 @@ The chunk 0 case spends its cycles as follows (the ``perf: step`` lines):
    * - formation (2,048 leaves, 512 nodes)
      - 2,051
      - none
-   * - tree transforms, levels 2 to 10 (48 passes)
-     - 19,784
-     - 16,128
-   * - tree products, levels 2 to 10
-     - 2,614
+   * - tree transforms, levels 2 to 9 (40 passes)
+     - 14,016
+     - 13,312
+   * - tree products, levels 2 to 9
+     - 2,096
      - none
-   * - root IFFT, 4,096 points
-     - 6,210
-     - 1,536
+   * - root product
+     - 518
+     - none
+   * - root IFFT, 2,048 points
+     - 2,884
+     - 704
    * - derivative and fold
-     - 2,572
+     - 2,317
      - 704 (XOR)
    * - coset FFT_T at beta*, 2,048 points
      - 2,884
      - 704
-   * - FFT_N of Lambda_B', 4,096 points
-     - 6,210
-     - 1,536
-   * - scale table fill
-     - 260
+   * - FFT_T of Lambda_B' on chunk 0, 2,048 points
+     - 2,884
+     - 704
+   * - scale table fill, and the wait for the Forney table fill
+     - 261
      - none
    * - Forney factors (2,048 rows)
-     - 3,330
+     - 2,272
      - none
 
-The single-column transforms (root, coset, derivative) use one column of a
-LANES/4-column block, so at 16 lanes they take four times their butterfly count, and
-the top tree level, with two nodes, twice. Together that is about 13,000 cycles above
-the butterfly bound, and it is the first place to look if the locator must get faster.
+The root, coset and derivative transforms each hold one polynomial, in one column of
+a LANES/4-column block, so at 16 lanes they take four times their butterfly count.
+Their work cannot be spread over the block's columns. A pass has one shift (beta) for
+all its columns, while the lower layers of a transform split into columns run at a
+different shift in every column, and the three transforms run at different shifts
+(0, beta*, omega_cT) with each needing the result of the one before. The locator
+instead does less transform work than the chapter's count: the top tree level has no
+transforms, the root IFFT has half the points, and Lambda_B' is transformed on one
+chunk when B lies in one. With the Forney reads overlapped as well, the two cases
+went from 45,916 and 46,107 cycles (same target, before these changes) to 32,184 and
+35,021. The random rows keep the 4,096-point transform of Lambda_B', because B
+touches both chunks.
 
 The requirement for this case is at most about 60,000 cycles at 16 lanes. The
 chapter's butterfly count of the locator is 21,120 cycles at 16 per cycle. The
@@ -332,7 +378,7 @@ Storage
      - 4,096 symbols
 
 The largest tiles are the N-point derivative tile (M x LANES/4), the root (2^(L+1) x
-LANES/4) and, below eight lanes, a wide level whose nodes fill only part of 2 x LANES
+LANES/4, of which the IFFT reads half) and, below eight lanes, a wide level whose nodes fill only part of 2 x LANES
 columns (at most 4 x 2^(L+1)).
 
 Structure
@@ -345,7 +391,12 @@ Structure
    * - Module
      - Contents
    * - ``ev_loc``
-     - Command sequencer, tile plan of each level, engine select, the two tables.
+     - Engines, the store and the two tables, and the selection of the running
+       step's own accesses.
+   * - ``ev_loc_ctrl``
+     - Command sequencer: steps, tile plan of each level, transform of each step,
+       root coefficient c s_L(v_L), the choice between the chunk and the N-point
+       transform of Lambda_B'.
    * - ``ev_loc_xf``
      - Pass program of one transform (the split of ev_seq), one pass at a time.
    * - ``ev_loc_store``
@@ -355,13 +406,14 @@ Structure
    * - ``ev_loc_form``
      - Bitmap scanner and the eight node multipliers.
    * - ``ev_loc_prod``
-     - Products of one tree level.
+     - Products of one tree level, and the root rows from 2^L up.
    * - ``ev_loc_deriv``
      - Derivative, coset fold and zero fill.
    * - ``ev_loc_copy``
      - Scale table fill from a tile, or with ones.
    * - ``ev_loc_forney``
-     - Forney factors, with ``ev_loc_inv``.
+     - Forney factors, with ``ev_loc_inv``, and the fill of the Forney table with
+       ones.
    * - ``ev_loc_inv``
      - Pipelined inverter.
    * - ``ev_loc_fill``
@@ -385,6 +437,9 @@ Assertions
      - Done lasts one cycle, passes only inside a command, coefficients and marks only
        in LocRoots, |B| <= T at LocBuild, lg T < lg N <= lg_n_max, the bitmap stable
        while a command reads it, no table read while a table is written.
+   * - ``ev_loc_ctrl``
+     - No transform done outside a transform step, no Forney walk while the Forney
+       table is filled.
    * - ``ev_loc_xf``
      - The pass holds valid and payload until ready, no start while a transform runs,
        no pass done without a pass.
@@ -398,7 +453,8 @@ Assertions
      - No unknown input value, and every value leaves the pipeline after its stages.
    * - engines
      - No start while active. ``ev_loc_roots``: the mark holds until taken, no mark
-       after a failed check. ``ev_loc_forney``: no zero denominator for a row in B.
+       after a failed check. ``ev_loc_forney``: no zero denominator for a row in B, no
+       walk or fill started during the fill, no factor written during it.
        ``ev_loc_fill``: no more coefficients than the tile holds.
 
 Verification
@@ -411,8 +467,10 @@ for a ``BufLocator`` pass. It plays ev_rdma on the mark port (random ready, a ma
 adds its row to B) and ev_kes on the coefficient port (random gaps). Expected values
 come from the reference model: ``ev_code.set_erasures`` for the coset values and the
 Forney factors, the model's transform of a locator built by ``set_erasures`` for the
-root rules, and ``ev_code.delta_vector`` for g_j. Every coset value and every Forney
-factor of B is read back through the two read ports.
+root rules, and ``ev_code.delta_vector`` for g_j. Every coset value is read back
+through the scale port, and the Forney table at every position below N through the
+Forney port, eight rows per read: F_e from the model for a row in B and one for any
+other row.
 
 .. list-table::
    :header-rows: 1
@@ -423,8 +481,9 @@ factor of B is read back through the two read ports.
    * - ``build``
      - (2, 1), (4, 2), (16, 8) with every f from 0 to 8, (24, 16), (12, 8), (64, 32)
        with f = 0, 1, 2, 9, 17, 31, 32, (128, 64), (100, 68), (1024, 960) with f = 1,
-       17, 63, 64, and chunk 0 erased on (16, 8), (64, 32) and (1024, 960), as far as
-       lg_n_max allows.
+       17, 63, 64, chunk 0 erased on (16, 8), (64, 32) and (1024, 960), and B inside
+       one chunk other than 0 on (16, 8) (f = 3 and a full chunk), (64, 32), (100, 68)
+       and (1024, 960) (chunk 7, and the full last chunk), as far as lg_n_max allows.
    * - ``big``
      - (4096, 2048) with chunk 0 erased and with 1,500 random rows, with the cycle
        count and the cycles per step.
@@ -465,17 +524,17 @@ Every build of the sweep passes every test (``big`` runs where lg_n_max is 12). 
      - Cycles
      - Passes
    * - 4
-     - 98,140
-     - 60
+     - 78,776
+     - 52
    * - 8
-     - 61,276
-     - 60
+     - 47,544
+     - 52
    * - 16
-     - 45,916
-     - 60
+     - 32,184
+     - 52
    * - 32
-     - 39,644
-     - 60
+     - 25,912
+     - 52
 
 The m = 8 builds (lg_n_max 7, or 6 at 32 lanes) run the other tests on the codes
 that fit. Building the testbench takes about three and a half

@@ -1,9 +1,10 @@
 // Decode fix-up on the scratchpad request path of ev_xform. Every array request goes through a
-// fixed pipeline of FixLatency stages. In FixForney mode the write data of each slot whose row
-// is in B is multiplied by that row's Forney factor, which ev_loc returns two cycles after the
-// request enters. In FixCheck mode the unit watches the buffer-port writes and fails every
-// column below cfg.col_count that has a nonzero symbol at a row from cfg.erasures to
-// cfg.rows - 1, keeping the lowest failing column at or above cfg.col_from.
+// fixed pipeline of FixLatency stages. In FixForney mode the write data of every enabled slot is
+// multiplied by its row's Forney factor, which ev_loc returns two cycles after the request
+// enters and which is one for every row outside B. In FixCheck mode the unit watches the
+// buffer-port writes and fails every column below cfg.col_count that has a nonzero symbol at a
+// row from cfg.erasures to cfg.rows - 1, keeping the lowest failing column at or above
+// cfg.col_from.
 
 module ev_fix #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
@@ -43,7 +44,10 @@ module ev_fix #(
     output logic [Slots-1:0][RowWidth-1:0] forney_req_row_o,
     input  logic [Slots-1:0][SymWidth-1:0] forney_factor_i,
 
+    // B only checks ev_loc's factors in simulation: a row outside B must get the factor one
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [(1 << RowWidth)-1:0] bad_rows_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output fix_result_t result_o,
     output logic        busy_o
@@ -81,8 +85,7 @@ module ev_fix #(
 
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      scale_next[slot] = forney_mode && xf_req_i.write && xf_req_i.slot_en[slot] &&
-          bad_rows_i[xf_req_i.row[slot]];
+      scale_next[slot] = forney_mode && xf_req_i.write && xf_req_i.slot_en[slot];
     end
   end
 
@@ -315,6 +318,20 @@ module ev_fix #(
       forney_factor_i
   ))
   else $error("ev_fix: Forney factor unknown when it is used");
+
+  logic factors_agree;
+
+  always_comb begin
+    factors_agree = 1'b1;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if (last_scale[slot] && !bad_rows_i[last_request.row[slot]] &&
+          forney_factor_i[slot] != sym_t'(1))
+        factors_agree = 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[FixLatency-2] |-> factors_agree)
+  else $error("ev_fix: Forney factor of a row outside B is not one");
 `endif
 
 endmodule

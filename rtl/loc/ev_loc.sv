@@ -3,7 +3,8 @@
 // transforms per child on ev_xform (through ev_seq's pass port, on this unit's store) before
 // the children are multiplied point by point. The root's coefficients give the derivative and
 // the coset fold, whose transforms fill the coset (scale) table and, through a pipelined
-// inverter, the Forney table. LocRoots and LocDelta reuse the store and the pass port.
+// inverter, the Forney table. LocRoots and LocDelta reuse the store and the pass port. The
+// sequence lives in ev_loc_ctrl, and this module joins the engines, the store and the tables.
 
 module ev_loc #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
@@ -64,19 +65,15 @@ module ev_loc #(
 );
 
   localparam int unsigned Lanes = Cfg.lanes;
-  localparam int unsigned SlotCols = Lanes / 4;
-  localparam int unsigned ColBits = $clog2(SlotCols);
   localparam int unsigned Banks = 2 * Lanes;
+  localparam int unsigned SlotCols = Lanes / 4;
   localparam int unsigned MaxRows = 1 << RowWidth;
   localparam int unsigned StoreSymbols = MaxRows * ((SlotCols > 4) ? SlotCols : 4);
   localparam int unsigned GroupWidth = RowWidth - 3;
-  localparam int unsigned ColWidth = $clog2(Cfg.half_symbols);
   localparam int unsigned ScaleRows = (MaxRows / 2 > 16) ? MaxRows / 2 : 16;
   localparam int unsigned ScaleWords = ScaleRows / Slots;
   localparam int unsigned ScaleAddrWidth = $clog2(ScaleWords);
   localparam int unsigned ForneyAddrWidth = $clog2(MaxRows / Slots);
-  localparam int unsigned Poly = Cfg.field_poly;
-  localparam logic [3:0] NarrowCols = 4'(ColBits + 3);
 
   typedef logic [SymWidth-1:0] sym_t;
   typedef logic [RowWidth-1:0] row_t;
@@ -93,81 +90,32 @@ module ev_loc #(
     sym_t [Banks-1:0] wdata;
   } acc_t;
 
-  typedef sym_t [15:0][15:0] image_table_t;
-  typedef sym_t [15:0] factor_table_t;
+  // Sequence
+  ev_loc_pkg::step_e step;
+  logic entry;
+  loc_cmd_t cmd;
+  logic [15:0] count;
+  logic [3:0] lg_leaves;
+  logic [3:0] lg_form;
+  logic [3:0] level;
+  sym_t fold_factor;
+  sym_t top_factor;
+  sym_t lead;
+  logic [3:0] lg_deriv_rows;
+  logic [GroupWidth-1:0] deriv_mask;
+  acc_t form_tile;
+  acc_t work_tile;
+  acc_t next_tile;
+  acc_t root_tile;
+  acc_t coset_tile;
+  acc_t deriv_tile;
+  acc_t base_tile;
+  logic pass_active;
+  // Only the array and the layout of the pass tile reach the store
+  /* verilator lint_off UNUSEDSIGNAL */
+  acc_t pass_tile;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic image_table_t image_table();
-    image_table_t images;
-    for (int unsigned j = 0; j < 16; j++) begin
-      for (int unsigned t = 0; t < 16; t++)
-      images[j][t] = sym_t'(ev_loc_pkg::image(j, t, SymWidth));
-    end
-    return images;
-  endfunction
-
-  function automatic factor_table_t factor_table();
-    factor_table_t factors;
-    for (int unsigned j = 0; j < 16; j++) begin
-      factors[j] = sym_t'(ev_loc_pkg::derivative_factor(j, SymWidth, Poly));
-    end
-    return factors;
-  endfunction
-
-  localparam image_table_t Images = image_table();
-  localparam factor_table_t DerivFactors = factor_table();
-
-  function automatic logic [3:0] ceil_lg(logic [15:0] value);
-    logic [3:0] lg;
-    lg = '0;
-    for (int bit_index = 15; bit_index >= 0; bit_index--) begin
-      if ((17'(1) << bit_index) >= 17'(value)) lg = 4'(bit_index);
-    end
-    return lg;
-  endfunction
-
-  // Command
-  typedef enum logic [4:0] {
-    Idle,
-    Ones,
-    Form,
-    TreeInv,
-    TreeFwd,
-    Prod,
-    RootInv,
-    Deriv,
-    CosetFwd,
-    DerivFwd,
-    Copy,
-    Forney,
-    Kes,
-    RootsFwd,
-    Roots,
-    Unit,
-    DeltaInv,
-    DeltaFwd,
-    Finish
-  } state_e;
-
-  state_e state_q;
-  state_e state_d;
-  logic entry_q;
-  ev_pkg::loc_op_e op_q;
-  logic [3:0] lg_t_q;
-  logic [3:0] lg_n_q;
-  logic [15:0] n_q;
-  row_t delta_row_q;
-  logic [15:0] degree_q;
-  logic [15:0] count_q;
-  logic [3:0] lg_leaves_q;
-  logic [3:0] level_q;
-  sym_t fold_factor_q;
-  sym_t top_factor_q;
-  logic accept;
-
-  assign cmd_ready_o = (state_q == Idle);
-  assign accept = cmd_valid_i && cmd_ready_o;
-
-  // Engines
   logic form_done;
   logic prod_done;
   logic deriv_done;
@@ -175,7 +123,64 @@ module ev_loc #(
   logic forney_done;
   logic fill_done;
   logic roots_done;
-  logic xf_done;
+  logic table_busy;
+  row_t first_row;
+  row_t last_row;
+
+  ev_loc_ctrl #(
+      .Cfg(Cfg),
+      .loc_cmd_t(loc_cmd_t),
+      .acc_t(acc_t),
+      .pass_t(pass_t),
+      .pass_done_t(pass_done_t)
+  ) u_ctrl (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cmd_valid_i(cmd_valid_i),
+      .cmd_ready_o(cmd_ready_o),
+      .cmd_i(cmd_i),
+      .bad_count_i(bad_count_i),
+      .step_o(step),
+      .entry_o(entry),
+      .cmd_o(cmd),
+      .count_o(count),
+      .lg_leaves_o(lg_leaves),
+      .lg_form_o(lg_form),
+      .level_o(level),
+      .fold_factor_o(fold_factor),
+      .top_factor_o(top_factor),
+      .lead_o(lead),
+      .lg_deriv_rows_o(lg_deriv_rows),
+      .deriv_mask_o(deriv_mask),
+      .form_tile_o(form_tile),
+      .work_tile_o(work_tile),
+      .next_tile_o(next_tile),
+      .root_tile_o(root_tile),
+      .coset_tile_o(coset_tile),
+      .deriv_tile_o(deriv_tile),
+      .base_tile_o(base_tile),
+      .form_done_i(form_done),
+      .prod_done_i(prod_done),
+      .deriv_done_i(deriv_done),
+      .copy_done_i(copy_done),
+      .forney_done_i(forney_done),
+      .fill_done_i(fill_done),
+      .roots_done_i(roots_done),
+      .table_busy_i(table_busy),
+      .first_row_i(first_row),
+      .last_row_i(last_row),
+      .pass_valid_o(pass_valid_o),
+      .pass_ready_i(pass_ready_i),
+      .pass_o(pass_o),
+      .pass_done_valid_i(pass_done_valid_i),
+      .pass_done_i(pass_done_i),
+      .pass_active_o(pass_active),
+      .pass_tile_o(pass_tile),
+      .done_valid_o(done_valid_o),
+      .busy_o(busy_o)
+  );
+
+  // Engines
   logic [2:0] form_valid;
   logic [2:0] prod_valid;
   logic [2:0] deriv_valid;
@@ -192,208 +197,25 @@ module ev_loc #(
   acc_t [2:0] roots_acc;
   arr_rsp_t acc_rsp;
 
-  // Tiles of a tree level: node count K = 2^(L - q), 2^(q+1) rows, in column block 0 while
-  // K fits in one block, else wide with at least 2 x LANES columns
-  function automatic acc_t tile_of(logic [1:0] array, logic [3:0] lg_nodes);
-    acc_t tile;
-    tile = '0;
-    tile.array = array;
-    tile.narrow = (32'(lg_nodes) <= ColBits);
-    tile.lg_cols = (tile.narrow || lg_nodes < NarrowCols) ? NarrowCols : lg_nodes;
-    return tile;
-  endfunction
-
-  logic [3:0] lg_form;
-  logic [3:0] lg_nodes;
-  logic [3:0] lg_parents;
-  logic [1:0] work_array;
-  logic [1:0] next_array;
-  logic [1:0] root_array;
-  logic [1:0] coset_array;
-  logic [1:0] deriv_array;
-  acc_t work_tile;
-  acc_t next_tile;
-  acc_t root_tile;
-  acc_t coset_tile;
-  acc_t deriv_tile;
-  acc_t base_tile;
-
-  assign lg_form = (lg_leaves_q > 4'd2) ? 4'd2 : lg_leaves_q;
-  assign lg_nodes = lg_leaves_q - level_q;
-  assign lg_parents = lg_nodes - 4'd1;
-  assign work_array = {level_q[0], 1'b0};
-  assign next_array = {!level_q[0], 1'b0};
-  assign root_array = {lg_leaves_q[0], 1'b0};
-  assign coset_array = {lg_leaves_q[0], 1'b1};
-  assign deriv_array = {!lg_leaves_q[0], 1'b0};
-  assign work_tile = tile_of(work_array, lg_nodes);
-  assign next_tile = tile_of(next_array, lg_parents);
-  assign root_tile = tile_of(root_array, 4'd0);
-  assign coset_tile = tile_of(coset_array, 4'd0);
-  assign deriv_tile = tile_of(deriv_array, 4'd0);
-  assign base_tile = tile_of(2'd0, 4'd0);
-
-  // Transform of the current state
-  logic xf_forward;
-  logic [3:0] xf_lg_size;
-  // Only the tile's array, layout and width reach the passes
-  /* verilator lint_off UNUSEDSIGNAL */
-  acc_t xf_tile;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [ColWidth-1:0] xf_cols;
-  sym_t xf_beta;
-  logic xf_start;
-  logic pass_active;
-
-  always_comb begin
-    xf_forward = 1'b1;
-    xf_lg_size = lg_n_q;
-    xf_tile = base_tile;
-    xf_cols = ColWidth'(1);
-    xf_beta = '0;
-    case (state_q)
-      TreeInv, TreeFwd: begin
-        xf_forward = (state_q == TreeFwd);
-        xf_lg_size = level_q + 4'd1;
-        xf_tile = work_tile;
-        xf_cols = ColWidth'(1) << lg_nodes;
-        xf_beta = (state_q == TreeFwd) ? sym_t'(1) << (level_q + 4'd1) : '0;
-      end
-      RootInv: begin
-        xf_forward = 1'b0;
-        xf_lg_size = lg_leaves_q + 4'd1;
-        xf_tile = root_tile;
-      end
-      CosetFwd: begin
-        xf_lg_size = lg_t_q;
-        xf_tile = coset_tile;
-        xf_beta = sym_t'(1) << lg_n_q;
-      end
-      DerivFwd: xf_tile = deriv_tile;
-      DeltaInv: begin
-        xf_forward = 1'b0;
-        xf_lg_size = lg_t_q;
-        xf_beta = sym_t'(delta_row_q) & ~((sym_t'(1) << lg_t_q) - sym_t'(1));
-      end
-      DeltaFwd: xf_lg_size = lg_t_q;
-      default:  ;
-    endcase
-  end
-
-  assign xf_start = entry_q && (state_q == TreeInv || state_q == TreeFwd || state_q == RootInv ||
-                                state_q == CosetFwd || state_q == DerivFwd ||
-                                state_q == RootsFwd || state_q == DeltaInv ||
-                                state_q == DeltaFwd);
-
-  ev_loc_xf #(
-      .Cfg(Cfg),
-      .pass_t(pass_t),
-      .pass_done_t(pass_done_t)
-  ) u_xf (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .start_i(xf_start),
-      .forward_i(xf_forward),
-      .lg_size_i(xf_lg_size),
-      .lg_cols_i(xf_tile.lg_cols),
-      .col_count_i(xf_cols),
-      .beta_i(xf_beta),
-      .done_o(xf_done),
-      .pass_valid_o(pass_valid_o),
-      .pass_ready_i(pass_ready_i),
-      .pass_o(pass_o),
-      .pass_done_valid_i(pass_done_valid_i),
-      .pass_done_i(pass_done_i),
-      .pass_active_o(pass_active)
-  );
-
-  // Sequence
-  always_comb begin
-    state_d = state_q;
-    case (state_q)
-      Idle: begin
-        if (accept) begin
-          case (cmd_i.op)
-            ev_pkg::LocRoots: state_d = Kes;
-            ev_pkg::LocDelta: state_d = Unit;
-            default: state_d = (bad_count_i == '0) ? Ones : Form;
-          endcase
-        end
-      end
-      Ones: if (copy_done) state_d = Finish;
-      Form: if (form_done) state_d = (lg_leaves_q <= 4'd2) ? RootInv : TreeInv;
-      TreeInv: if (xf_done) state_d = TreeFwd;
-      TreeFwd: if (xf_done) state_d = Prod;
-      Prod: if (prod_done) state_d = (level_q + 4'd1 == lg_leaves_q) ? RootInv : TreeInv;
-      RootInv: if (xf_done) state_d = Deriv;
-      Deriv: if (deriv_done) state_d = CosetFwd;
-      CosetFwd: if (xf_done) state_d = DerivFwd;
-      DerivFwd: if (xf_done) state_d = Copy;
-      Copy: if (copy_done) state_d = (op_q == ev_pkg::LocDelta) ? Finish : Forney;
-      Forney: if (forney_done) state_d = Finish;
-      Kes: if (fill_done) state_d = RootsFwd;
-      RootsFwd: if (xf_done) state_d = Roots;
-      Roots: if (roots_done) state_d = Finish;
-      Unit: if (fill_done) state_d = DeltaInv;
-      DeltaInv: if (xf_done) state_d = DeltaFwd;
-      DeltaFwd: if (xf_done) state_d = Copy;
-      Finish: state_d = Idle;
-      default: state_d = Idle;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= Idle;
-      entry_q <= 1'b0;
-      op_q <= ev_pkg::LocBuild;
-      lg_t_q <= '0;
-      lg_n_q <= '0;
-      n_q <= '0;
-      delta_row_q <= '0;
-      degree_q <= '0;
-      count_q <= '0;
-      lg_leaves_q <= '0;
-      level_q <= '0;
-      fold_factor_q <= '0;
-      top_factor_q <= '0;
-    end else begin
-      state_q <= state_d;
-      entry_q <= (state_d != state_q);
-      if (accept) begin
-        op_q <= cmd_i.op;
-        lg_t_q <= cmd_i.lg_t;
-        lg_n_q <= cmd_i.lg_n;
-        n_q <= cmd_i.n;
-        delta_row_q <= cmd_i.delta_row;
-        degree_q <= cmd_i.degree;
-        count_q <= bad_count_i;
-        lg_leaves_q <= ceil_lg(bad_count_i);
-        fold_factor_q <= Images[cmd_i.lg_t][cmd_i.lg_n];
-        top_factor_q <= DerivFactors[cmd_i.lg_t];
-      end
-      if (state_q == Form && form_done) level_q <= lg_form;
-      if (state_q == Prod && prod_done) level_q <= level_q + 4'd1;
-    end
-  end
-
   ev_loc_form #(
       .Cfg  (Cfg),
       .acc_t(acc_t)
   ) u_form (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .start_i(entry_q && state_q == Form),
-      .lg_leaves_i(lg_leaves_q),
+      .start_i(entry && step == ev_loc_pkg::Form),
+      .lg_leaves_i(lg_leaves),
       .lg_node_i(lg_form[1:0]),
-      .count_i(count_q),
+      .count_i(count),
       .bad_rows_i(bad_rows_i),
-      .tile_i(tile_of({lg_form[0], 1'b0}, lg_leaves_q - lg_form)),
+      .tile_i(form_tile),
       .copy_array_i({lg_form[0], 1'b1}),
-      .copy_i(lg_leaves_q != lg_form),
+      .copy_i(lg_leaves != lg_form),
       .acc_valid_o(form_valid),
       .acc_o(form_acc),
-      .done_o(form_done)
+      .done_o(form_done),
+      .first_row_o(first_row),
+      .last_row_o(last_row)
   );
 
   ev_loc_prod #(
@@ -403,14 +225,16 @@ module ev_loc #(
   ) u_prod (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .start_i(entry_q && state_q == Prod),
-      .lg_rows_i(level_q + 4'd1),
-      .lg_children_i(lg_nodes),
+      .start_i(entry && (step == ev_loc_pkg::Prod || step == ev_loc_pkg::RootProd)),
+      .lg_rows_i(level + 4'd1),
+      .lg_children_i(lg_leaves - level),
       .work_i(work_tile),
-      .saved_array_i({level_q[0], 1'b1}),
+      .saved_array_i({level[0], 1'b1}),
       .out_i(next_tile),
-      .out_copy_array_i({!level_q[0], 1'b1}),
-      .out_copy_i(level_q + 4'd1 != lg_leaves_q),
+      .out_copy_array_i({!level[0], 1'b1}),
+      .out_copy_i(level + 4'd1 != lg_leaves),
+      .top_i(step == ev_loc_pkg::RootProd),
+      .lead_i(lead),
       .acc_valid_o(prod_valid),
       .acc_o(prod_acc),
       .rsp_i(acc_rsp),
@@ -424,15 +248,15 @@ module ev_loc #(
   ) u_deriv (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .start_i(entry_q && state_q == Deriv),
-      .lg_coefs_i(lg_leaves_q + 4'd1),
-      .lg_t_i(lg_t_q),
-      .lg_n_i(lg_n_q),
+      .start_i(entry && step == ev_loc_pkg::Deriv),
+      .lg_coefs_i(lg_leaves + 4'd1),
+      .lg_t_i(cmd.lg_t),
+      .lg_deriv_rows_i(lg_deriv_rows),
       .root_i(root_tile),
-      .coset_array_i(coset_array),
-      .deriv_array_i(deriv_array),
-      .fold_factor_i(fold_factor_q),
-      .top_factor_i(top_factor_q),
+      .coset_array_i(coset_tile.array),
+      .deriv_array_i(deriv_tile.array),
+      .fold_factor_i(fold_factor),
+      .top_factor_i(top_factor),
       .acc_valid_o(deriv_valid),
       .acc_o(deriv_acc),
       .rsp_i(acc_rsp),
@@ -452,10 +276,10 @@ module ev_loc #(
   ) u_copy (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .start_i(entry_q && (state_q == Copy || state_q == Ones)),
-      .ones_i(state_q == Ones),
-      .lg_rows_i(lg_t_q),
-      .tile_i(op_q == ev_pkg::LocDelta ? base_tile : coset_tile),
+      .start_i(entry && (step == ev_loc_pkg::Copy || step == ev_loc_pkg::Ones)),
+      .ones_i(step == ev_loc_pkg::Ones),
+      .lg_rows_i(cmd.lg_t),
+      .tile_i(cmd.op == ev_pkg::LocDelta ? base_tile : coset_tile),
       .acc_valid_o(copy_valid),
       .acc_o(copy_acc),
       .rsp_i(acc_rsp),
@@ -465,6 +289,7 @@ module ev_loc #(
       .done_o(copy_done)
   );
 
+  // Forney factors, after the table is set to ones at the start of LocBuild
   logic [Slots-1:0] forney_wr_en;
   logic [ForneyAddrWidth-1:0] forney_wr_addr;
   sym_t [Slots-1:0] forney_wr_data;
@@ -476,19 +301,22 @@ module ev_loc #(
   ) u_forney (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .start_i(entry_q && state_q == Forney),
-      .lg_t_i(lg_t_q),
-      .lg_n_i(lg_n_q),
+      .start_i(entry && step == ev_loc_pkg::Forney),
+      .fill_i(entry && (step == ev_loc_pkg::Form || step == ev_loc_pkg::Ones)),
+      .read_mask_i(deriv_mask),
+      .lg_t_i(cmd.lg_t),
+      .lg_n_i(cmd.lg_n),
       .bad_rows_i(bad_rows_i),
       .tile_i(deriv_tile),
-      .top_factor_i(top_factor_q),
+      .top_factor_i(top_factor),
       .acc_valid_o(forney_valid),
       .acc_o(forney_acc),
       .rsp_i(acc_rsp),
       .table_en_o(forney_wr_en),
       .table_addr_o(forney_wr_addr),
       .table_data_o(forney_wr_data),
-      .done_o(forney_done)
+      .done_o(forney_done),
+      .fill_busy_o(table_busy)
   );
 
   ev_loc_fill #(
@@ -497,10 +325,10 @@ module ev_loc #(
   ) u_fill (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .start_i(entry_q && (state_q == Kes || state_q == Unit)),
-      .stream_i(state_q == Kes),
-      .lg_rows_i(state_q == Kes ? lg_n_q : lg_t_q),
-      .unit_row_i(delta_row_q & row_t'((1 << lg_t_q) - 1)),
+      .start_i(entry && (step == ev_loc_pkg::Kes || step == ev_loc_pkg::Unit)),
+      .stream_i(step == ev_loc_pkg::Kes),
+      .lg_rows_i(step == ev_loc_pkg::Kes ? cmd.lg_n : cmd.lg_t),
+      .unit_row_i(cmd.delta_row & row_t'((1 << cmd.lg_t) - 1)),
       .tile_i(base_tile),
       .coef_valid_i(kes_coef_valid_i),
       .coef_ready_o(kes_coef_ready_o),
@@ -522,12 +350,12 @@ module ev_loc #(
   ) u_roots (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .start_i(entry_q && state_q == Roots),
-      .lg_n_i(lg_n_q),
-      .lg_t_i(lg_t_q),
-      .n_i(n_q),
-      .degree_i(degree_q),
-      .bad_count_i(count_q),
+      .start_i(entry && step == ev_loc_pkg::Roots),
+      .lg_n_i(cmd.lg_n),
+      .lg_t_i(cmd.lg_t),
+      .n_i(cmd.n),
+      .degree_i(cmd.degree),
+      .bad_count_i(count),
       .bad_rows_i(bad_rows_i),
       .tile_i(base_tile),
       .acc_valid_o(roots_valid),
@@ -549,32 +377,32 @@ module ev_loc #(
   always_comb begin
     acc_valid = '0;
     acc = '0;
-    case (state_q)
-      Form: begin
+    case (step)
+      ev_loc_pkg::Form: begin
         acc_valid = form_valid;
         acc = form_acc;
       end
-      Prod: begin
+      ev_loc_pkg::Prod, ev_loc_pkg::RootProd: begin
         acc_valid = prod_valid;
         acc = prod_acc;
       end
-      Deriv: begin
+      ev_loc_pkg::Deriv: begin
         acc_valid = deriv_valid;
         acc = deriv_acc;
       end
-      Ones, Copy: begin
+      ev_loc_pkg::Ones, ev_loc_pkg::Copy: begin
         acc_valid = copy_valid;
         acc = copy_acc;
       end
-      Forney: begin
+      ev_loc_pkg::Forney: begin
         acc_valid = forney_valid;
         acc = forney_acc;
       end
-      Kes, Unit: begin
+      ev_loc_pkg::Kes, ev_loc_pkg::Unit: begin
         acc_valid = fill_valid;
         acc = fill_acc;
       end
-      Roots: begin
+      ev_loc_pkg::Roots: begin
         acc_valid = roots_valid;
         acc = roots_acc;
       end
@@ -592,8 +420,8 @@ module ev_loc #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .pass_active_i(pass_active),
-      .pass_array_i(xf_tile.array),
-      .pass_narrow_i(xf_tile.narrow),
+      .pass_array_i(pass_tile.array),
+      .pass_narrow_i(pass_tile.narrow),
       .buf_req_valid_i(buf_req_valid_i),
       .buf_req_i(buf_req_i),
       .buf_rsp_o(buf_rsp_o),
@@ -635,20 +463,20 @@ module ev_loc #(
 
   // Done
   always_comb begin
-    done_valid_o = (state_q == Finish);
     done_o = '0;
-    if (op_q == ev_pkg::LocRoots) begin
+    if (cmd.op == ev_pkg::LocRoots) begin
       done_o.fail = roots_fail;
       done_o.roots = roots_count;
       done_o.new_roots = roots_new;
     end
   end
 
-  assign busy_o = (state_q != Idle);
-
   // Assertions
 `ifndef SYNTHESIS
   logic open_q;
+  logic accept;
+
+  assign accept = cmd_valid_i && cmd_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) open_q <= 1'b0;
@@ -661,31 +489,33 @@ module ev_loc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |=> !done_valid_o)
   else $error("ev_loc: done longer than one cycle");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (form_done -> state_q == Form) && (prod_done -> state_q == Prod) &&
-      (deriv_done -> state_q == Deriv) && (forney_done -> state_q == Forney) &&
-      (copy_done -> state_q inside {Copy, Ones}) && (fill_done -> state_q inside {Kes, Unit}) &&
-      (roots_done -> state_q == Roots))
+      (form_done -> step == ev_loc_pkg::Form) &&
+      (prod_done -> step inside {ev_loc_pkg::Prod, ev_loc_pkg::RootProd}) &&
+      (deriv_done -> step == ev_loc_pkg::Deriv) && (forney_done -> step == ev_loc_pkg::Forney) &&
+      (copy_done -> step inside {ev_loc_pkg::Copy, ev_loc_pkg::Ones}) &&
+      (fill_done -> step inside {ev_loc_pkg::Kes, ev_loc_pkg::Unit}) &&
+      (roots_done -> step == ev_loc_pkg::Roots))
   else $error("ev_loc: step done outside its step");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      xf_done |-> state_q inside {TreeInv, TreeFwd, RootInv, CosetFwd, DerivFwd, RootsFwd,
-                                  DeltaInv, DeltaFwd})
-  else $error("ev_loc: transform done outside a transform step");
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_valid_o |-> busy_o)
   else $error("ev_loc: pass outside a command");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      kes_coef_valid_i && kes_coef_ready_o |-> state_q == Kes)
+      kes_coef_valid_i && kes_coef_ready_o |-> step == ev_loc_pkg::Kes)
   else $error("ev_loc: coefficient taken outside LocRoots");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mark_valid_o |-> state_q == Roots)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mark_valid_o |-> step == ev_loc_pkg::Roots)
   else $error("ev_loc: mark outside LocRoots");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept && cmd_i.op == ev_pkg::LocBuild |-> 32'(bad_count_i) <= (1 << cmd_i.lg_t))
   else $error("ev_loc: more bad rows than n - k");
+  // LocRoots uses lg T only for its bound on |B|, which VERIFY lifts with lg T = lg N
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept |-> cmd_i.lg_t < cmd_i.lg_n && 32'(cmd_i.lg_n) <= RowWidth)
+      accept |-> (cmd_i.lg_t < cmd_i.lg_n ||
+                  cmd_i.op == ev_pkg::LocRoots && cmd_i.lg_t == cmd_i.lg_n) &&
+      32'(cmd_i.lg_n) <= RowWidth)
   else $error("ev_loc: sizes outside the build");
   assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
       bad_rows_i
-  ) |-> state_q inside {Idle, Roots, Finish})
+  ) |-> step inside {ev_loc_pkg::Idle, ev_loc_pkg::Roots, ev_loc_pkg::Finish})
   else $error("ev_loc: bad-row bitmap changed during a command that reads it");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (scale_req_valid_i || forney_req_valid_i) |-> !(|scale_wr_en) && !(|forney_wr_en))

@@ -21,7 +21,7 @@ module ev_loc_deriv #(
     input logic start_i,
     input logic [3:0] lg_coefs_i,  // lg U, coefficients in the root tile
     input logic [3:0] lg_t_i,
-    input logic [3:0] lg_n_i,
+    input logic [3:0] lg_deriv_rows_i,  // rows of the derivative tile that its transform reads
     input acc_t root_i,
     input logic [1:0] coset_array_i,
     input logic [1:0] deriv_array_i,
@@ -70,7 +70,8 @@ module ev_loc_deriv #(
   assign lg_groups = (lg_used > 4'd3) ? lg_used - 4'd3 : 4'd0;
   assign groups = group_t'(1) << lg_groups;
   assign coset_groups = (lg_t_i > 4'd3) ? group_t'(1) << (lg_t_i - 4'd3) : group_t'(1);
-  assign deriv_groups = (lg_n_i > 4'd3) ? group_t'(1) << (lg_n_i - 4'd3) : group_t'(1);
+  assign deriv_groups = (lg_deriv_rows_i > 4'd3) ? group_t'(1) << (lg_deriv_rows_i - 4'd3) :
+      group_t'(1);
   assign used = count_t'(1) << lg_used;
   assign top_present = lg_t_i < lg_coefs_i;
   assign top_row = RowWidth'(1) << lg_t_i;

@@ -2,7 +2,8 @@
 // per cycle, as leaves x + omega_e, and padded to 2^L leaves with the constant 1. Groups of
 // 2^F leaves (F = min(L, 2)) are multiplied into the values of their product at omega_0 to
 // omega_(2^(F+1) - 1), one multiply per point and leaf, and each finished node is written as
-// one column of its tile, in the work tile and its saved copy at once.
+// one column of its tile, in the work tile and its saved copy at once. The bitmap byte after the
+// current one is fetched a cycle ahead, so the byte select sees only a register.
 
 module ev_loc_form #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
@@ -27,7 +28,11 @@ module ev_loc_form #(
 
     output logic [2:0] acc_valid_o,
     output acc_t [2:0] acc_o,
-    output logic done_o
+    output logic done_o,
+
+    // Lowest and highest row of B
+    output logic [RowWidth-1:0] first_row_o,
+    output logic [RowWidth-1:0] last_row_o
 );
 
   localparam int unsigned Lanes = Cfg.lanes;
@@ -42,23 +47,28 @@ module ev_loc_form #(
   typedef logic [RowWidth-1:0] row_t;
   typedef logic [LeafWidth-1:0] leaf_count_t;
 
-  // Scanner over the bitmap, one byte of rows at a time
+  // Scanner over the bitmap, one byte of rows at a time, with the next byte already fetched
   logic active_q;
   logic scanning_q;
   logic [ByteWidth-1:0] byte_q;
+  logic [ByteWidth-1:0] fetch_q;
   logic [7:0] mask_q;
+  logic [7:0] ahead_q;
   logic [15:0] found_q;
   leaf_count_t emitted_q;
   leaf_count_t leaves;
   logic [2:0] low_bit;
   logic real_leaf;
   logic emit;
+  logic advance;
   logic [7:0] mask_rest;
 
   assign leaves = leaf_count_t'(1) << lg_leaves_i;
   assign real_leaf = (found_q != count_i);
   assign emit = active_q && scanning_q && (!real_leaf || mask_q != '0);
   assign mask_rest = mask_q & (mask_q - 8'd1);
+  assign advance = active_q && scanning_q && 32'(byte_q) < Bytes - 1 &&
+      (emit ? real_leaf && mask_rest == '0 : 1'b1);
 
   function automatic logic [7:0] byte_of(logic [ByteWidth-1:0] index);
     return bad_rows_i[{index, 3'b000}+:8];
@@ -87,7 +97,9 @@ module ev_loc_form #(
       active_q <= 1'b0;
       scanning_q <= 1'b0;
       byte_q <= '0;
+      fetch_q <= '0;
       mask_q <= '0;
+      ahead_q <= '0;
       found_q <= '0;
       emitted_q <= '0;
       leaf_valid_q <= 1'b0;
@@ -97,27 +109,43 @@ module ev_loc_form #(
         active_q <= 1'b1;
         scanning_q <= 1'b1;
         byte_q <= '0;
+        fetch_q <= ByteWidth'(2);
         mask_q <= byte_of('0);
+        ahead_q <= byte_of(ByteWidth'(1));
         found_q <= '0;
         emitted_q <= '0;
-      end else if (emit) begin
-        emitted_q <= emitted_q + leaf_count_t'(1);
-        if (emitted_q == leaves - leaf_count_t'(1)) scanning_q <= 1'b0;
-        if (real_leaf) begin
-          found_q <= found_q + 16'd1;
-          mask_q  <= mask_rest;
-          if (mask_rest == '0 && 32'(byte_q) < Bytes - 1) begin
-            byte_q <= byte_q + ByteWidth'(1);
-            mask_q <= byte_of(byte_q + ByteWidth'(1));
+      end else begin
+        if (emit) begin
+          emitted_q <= emitted_q + leaf_count_t'(1);
+          if (emitted_q == leaves - leaf_count_t'(1)) scanning_q <= 1'b0;
+          if (real_leaf) begin
+            found_q <= found_q + 16'd1;
+            mask_q  <= mask_rest;
           end
         end
-      end else if (active_q && scanning_q && 32'(byte_q) < Bytes - 1) begin
-        byte_q <= byte_q + ByteWidth'(1);
-        mask_q <= byte_of(byte_q + ByteWidth'(1));
+        if (advance) begin
+          byte_q  <= byte_q + ByteWidth'(1);
+          fetch_q <= fetch_q + ByteWidth'(1);
+          mask_q  <= ahead_q;
+          ahead_q <= byte_of(fetch_q);
+        end
       end
       if (done_o) active_q <= 1'b0;
     end
   end
+
+  logic [RowWidth-1:0] first_row_q;
+  logic [RowWidth-1:0] last_row_q;
+
+  always_ff @(posedge clk_i) begin
+    if (emit && real_leaf) begin
+      if (found_q == '0) first_row_q <= row_t'({byte_q, low_bit});
+      last_row_q <= row_t'({byte_q, low_bit});
+    end
+  end
+
+  assign first_row_o = first_row_q;
+  assign last_row_o  = last_row_q;
 
   always_ff @(posedge clk_i) begin
     if (emit) begin

@@ -1,7 +1,9 @@
 // Forney factors F_e = Dh_r / (s_r-hat(omega_e + beta*) Lambda_B'(omega_e)) for every row e in
 // B. Groups of eight rows whose bitmap byte is empty are skipped, the others are read once from
 // the tile of Lambda_B' values and their rows in B enter the pipeline one per cycle: coset term,
-// denominator, inverter, and the product with Dh_r, which is written to the Forney table.
+// denominator, inverter, and the product with Dh_r, which is written to the Forney table. Before
+// that, at the start of LocBuild, every row of the table is set to one, the factor ev_fix applies
+// to rows outside B. The walk reads the bitmap byte of the next group a cycle ahead.
 
 module ev_loc_forney #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
@@ -20,6 +22,8 @@ module ev_loc_forney #(
     /* verilator lint_on SYNCASYNCNET */
 
     input logic start_i,
+    input logic fill_i,
+    input logic [RowWidth-4:0] read_mask_i,  // group bits of the tile row of each group
     input logic [3:0] lg_t_i,
     input logic [3:0] lg_n_i,
     input logic [(1 << RowWidth)-1:0] bad_rows_i,
@@ -33,7 +37,8 @@ module ev_loc_forney #(
     output logic [Slots-1:0] table_en_o,
     output logic [TableAddrWidth-1:0] table_addr_o,
     output logic [Slots-1:0][SymWidth-1:0] table_data_o,
-    output logic done_o
+    output logic done_o,
+    output logic fill_busy_o
 );
 
   localparam int unsigned SlotCols = Cfg.lanes / 4;
@@ -80,29 +85,131 @@ module ev_loc_forney #(
   assign terms = Terms[lg_t_i];
   assign beta_term = Images[lg_t_i][lg_n_i];
 
-  // Group walk
-  typedef enum logic [1:0] {
-    Idle,
-    Scan,
-    Wait,
-    Serial
-  } state_e;
+  // Group walk: one group per cycle and a read for each group with a row of B, with the bitmap
+  // byte of the next group fetched a cycle ahead. Reads run up to Credits groups ahead of the
+  // emitter, and their values wait in a FIFO, so the emitter takes one row of B per cycle.
+  localparam int unsigned Credits = 4;
+  localparam int unsigned CreditWidth = $clog2(Credits + 1);
 
-  state_e state_q;
+  typedef struct packed {
+    logic [GroupWidth-1:0] group;
+    logic [7:0] mask;
+    sym_t [Slots-1:0] values;
+  } entry_t;
+
+  logic walking_q;
   group_t group_q;
+  group_t fetch_q;
   group_t groups;
-  logic [7:0] mask_q;
-  logic [2:0] wait_q;
-  sym_t [Slots-1:0] values_q;
-  logic [7:0] byte_mask;
-  logic [2:0] low_bit;
-  logic emit;
+  logic [7:0] byte_q;
+  logic [7:0] ahead_q;
+  logic [CreditWidth-1:0] outstanding_q;
   logic walk_end;
+  logic issue;
+  logic visit;
+  logic pop;
+
+  function automatic logic [7:0] byte_of(logic [GroupWidth-1:0] index);
+    return bad_rows_i[{index, 3'b000}+:8];
+  endfunction
 
   assign groups = (lg_n_i > 4'd3) ? group_t'(1) << (lg_n_i - 4'd3) : group_t'(1);
-  assign byte_mask = bad_rows_i[{GroupWidth'(group_q), 3'b000}+:8];
-  assign emit = (state_q == Serial);
   assign walk_end = (group_q == groups - group_t'(1));
+  assign issue = walking_q && byte_q != '0 && outstanding_q != CreditWidth'(Credits);
+  assign visit = walking_q && (byte_q == '0 || issue);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walking_q <= 1'b0;
+      group_q <= '0;
+      fetch_q <= '0;
+      byte_q <= '0;
+      ahead_q <= '0;
+      outstanding_q <= '0;
+    end else begin
+      if (start_i) begin
+        walking_q <= 1'b1;
+        group_q <= '0;
+        fetch_q <= group_t'(2);
+        byte_q <= byte_of('0);
+        ahead_q <= byte_of(GroupWidth'(1));
+      end else if (visit) begin
+        if (walk_end) begin
+          walking_q <= 1'b0;
+        end else begin
+          group_q <= group_q + group_t'(1);
+          fetch_q <= fetch_q + group_t'(1);
+          byte_q  <= ahead_q;
+          ahead_q <= byte_of(GroupWidth'(fetch_q));
+        end
+      end
+      outstanding_q <= outstanding_q + CreditWidth'(issue) - CreditWidth'(pop);
+    end
+  end
+
+  always_comb begin
+    acc_valid_o = {2'b00, issue};
+    acc_o = '0;
+    acc_o[0] = tile_i;
+    acc_o[0].write = 1'b0;
+    acc_o[0].block = '0;
+    acc_o[0].group = GroupWidth'(group_q) & read_mask_i;
+    acc_o[0].sym_en = '0;
+  end
+
+  // Read tags, and the values of each read into the FIFO
+  logic [Latency-1:0] tag_valid_q;
+  logic [Latency-1:0][GroupWidth-1:0] tag_group_q;
+  logic [Latency-1:0][7:0] tag_mask_q;
+  entry_t arrival;
+  logic pending_ready;
+  logic pending_valid;
+  entry_t pending;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tag_valid_q <= '0;
+    else tag_valid_q <= {tag_valid_q[Latency-2:0], issue};
+  end
+
+  always_ff @(posedge clk_i) begin
+    tag_group_q <= {tag_group_q[Latency-2:0], GroupWidth'(group_q)};
+    tag_mask_q  <= {tag_mask_q[Latency-2:0], byte_q};
+  end
+
+  always_comb begin
+    arrival.group = tag_group_q[Latency-1];
+    arrival.mask  = tag_mask_q[Latency-1];
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      arrival.values[slot] = rsp_i.rdata[slot*SlotCols];
+    end
+  end
+
+  ev_fifo #(
+      .Depth (Credits),
+      .data_t(entry_t)
+  ) u_pending (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(tag_valid_q[Latency-1]),
+      .in_ready_o(pending_ready),
+      .in_data_i(arrival),
+      .out_valid_o(pending_valid),
+      .out_ready_i(pop),
+      .out_data_o(pending)
+  );
+
+  // Emitter: the rows of B of one group, lowest first
+  logic cur_valid_q;
+  logic [GroupWidth-1:0] cur_group_q;
+  logic [7:0] mask_q;
+  sym_t [Slots-1:0] values_q;
+  logic [7:0] mask_rest;
+  logic [2:0] low_bit;
+  logic emit;
+
+  assign emit = cur_valid_q;
+  assign mask_rest = mask_q & (mask_q - 8'd1);
+  assign pop = pending_valid && (!cur_valid_q || mask_rest == '0);
 
   always_comb begin
     low_bit = '0;
@@ -113,67 +220,29 @@ module ev_loc_forney #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= Idle;
-      group_q <= '0;
-      mask_q  <= '0;
-      wait_q  <= '0;
-    end else begin
-      case (state_q)
-        Idle: begin
-          if (start_i) begin
-            group_q <= '0;
-            state_q <= Scan;
-          end
-        end
-        Scan: begin
-          if (byte_mask != '0) begin
-            mask_q  <= byte_mask;
-            wait_q  <= '0;
-            state_q <= Wait;
-          end else if (walk_end) begin
-            state_q <= Idle;
-          end else begin
-            group_q <= group_q + group_t'(1);
-          end
-        end
-        Wait: begin
-          wait_q <= wait_q + 3'd1;
-          if (wait_q == 3'(Latency - 1)) state_q <= Serial;
-        end
-        Serial: begin
-          mask_q <= mask_q & (mask_q - 8'd1);
-          if ((mask_q & (mask_q - 8'd1)) == '0) begin
-            group_q <= group_q + group_t'(1);
-            state_q <= walk_end ? Idle : Scan;
-          end
-        end
-        default: state_q <= Idle;
-      endcase
+      cur_valid_q <= 1'b0;
+      mask_q <= '0;
+    end else if (pop) begin
+      cur_valid_q <= 1'b1;
+      mask_q <= pending.mask;
+    end else if (emit) begin
+      mask_q <= mask_rest;
+      if (mask_rest == '0) cur_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == Wait && wait_q == 3'(Latency - 1)) begin
-      for (int unsigned slot = 0; slot < Slots; slot++)
-      values_q[slot] <= rsp_i.rdata[slot*SlotCols];
+    if (pop) begin
+      cur_group_q <= pending.group;
+      values_q <= pending.values;
     end
-  end
-
-  always_comb begin
-    acc_valid_o = {2'b00, state_q == Scan && byte_mask != '0};
-    acc_o = '0;
-    acc_o[0] = tile_i;
-    acc_o[0].write = 1'b0;
-    acc_o[0].block = '0;
-    acc_o[0].group = GroupWidth'(group_q);
-    acc_o[0].sym_en = '0;
   end
 
   // Coset term and denominator
   row_t emit_row;
   sym_t coset_term;
 
-  assign emit_row = row_t'({GroupWidth'(group_q), low_bit});
+  assign emit_row = row_t'({cur_group_q, low_bit});
 
   always_comb begin
     coset_term = beta_term;
@@ -268,6 +337,25 @@ module ev_loc_forney #(
     end
   end
 
+  // Table fill with ones, one word of eight rows per cycle
+  logic   filling_q;
+  group_t fill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filling_q <= 1'b0;
+      fill_q <= '0;
+    end else if (fill_i) begin
+      filling_q <= 1'b1;
+      fill_q <= '0;
+    end else if (filling_q) begin
+      fill_q <= fill_q + group_t'(1);
+      if (fill_q == groups - group_t'(1)) filling_q <= 1'b0;
+    end
+  end
+
+  assign fill_busy_o = filling_q;
+
   always_comb begin
     table_en_o   = '0;
     table_addr_o = TableAddrWidth'(out_row_q >> 3);
@@ -275,6 +363,11 @@ module ev_loc_forney #(
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       table_data_o[slot] = out_q;
       if (out_valid_q && out_row_q[2:0] == 3'(slot)) table_en_o[slot] = 1'b1;
+    end
+    if (filling_q) begin
+      table_en_o   = '1;
+      table_addr_o = TableAddrWidth'(fill_q);
+      table_data_o = {Slots{sym_t'(1)}};
     end
   end
 
@@ -293,14 +386,21 @@ module ev_loc_forney #(
     end
   end
 
-  assign done_o = active_q && state_q == Idle && !start_i && pending_q == '0 && !emit;
+  assign done_o = active_q && !walking_q && !start_i && outstanding_q == '0 && pending_q == '0 &&
+      !emit;
 
   // Assertions
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == Idle && !active_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !walking_q && !active_q)
   else $error("ev_loc_forney: start while active");
   assert property (@(posedge clk_i) disable iff (!rst_ni) den_valid_q |-> den_q != '0)
   else $error("ev_loc_forney: zero denominator for a row in B");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_valid_q[Latency-1] |-> pending_ready)
+  else $error("ev_loc_forney: read values with no room in the FIFO");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (start_i || fill_i) |-> !filling_q)
+  else $error("ev_loc_forney: walk or fill started while the table is filled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) filling_q |-> !out_valid_q)
+  else $error("ev_loc_forney: factor written while the table is filled");
 `endif
 
 endmodule

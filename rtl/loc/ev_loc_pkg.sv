@@ -7,6 +7,31 @@ package ev_loc_pkg;
 
   typedef logic [MaxWidth-1:0] wide_sym_t;
 
+  // Steps of a command
+  typedef enum logic [4:0] {
+    Idle,
+    Ones,
+    Form,
+    TreeInv,
+    TreeFwd,
+    Prod,
+    RootProd,
+    RootInv,
+    Deriv,
+    CosetFwd,
+    DerivFwd,
+    Copy,
+    Table,
+    Forney,
+    Kes,
+    RootsFwd,
+    Roots,
+    Unit,
+    DeltaInv,
+    DeltaFwd,
+    Finish
+  } step_e;
+
   // Field product for constants, evaluated at elaboration. The polynomial has m + 1 bits.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic wide_sym_t gf_mul(wide_sym_t a, wide_sym_t b, int unsigned width,

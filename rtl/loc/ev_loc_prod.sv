@@ -3,7 +3,9 @@
 // takes children 2j and 2j + 1, which sit side by side in one column block, so each read of
 // eight rows and one block gives the products for half a block of parents. Rows below h come
 // from the saved tile and rows from h up from the work tile. Every output access is written to
-// the next level's work tile and saved copy in the same cycle.
+// the next level's work tile and saved copy in the same cycle. The top level, whose parent is
+// the root, only needs the rows below h: the rows from h up get the root's coefficient at h
+// (lead) and zeros instead, since the root IFFT then runs on h points.
 
 module ev_loc_prod #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
@@ -17,14 +19,16 @@ module ev_loc_prod #(
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic       start_i,
-    input logic [3:0] lg_rows_i,         // lg h, rows per child in each input tile
-    input logic [3:0] lg_children_i,     // lg K
-    input acc_t       work_i,            // input work tile (extension values)
-    input logic [1:0] saved_array_i,     // input saved tile, same layout
-    input acc_t       out_i,             // output work tile
-    input logic [1:0] out_copy_array_i,
-    input logic       out_copy_i,
+    input logic                     start_i,
+    input logic [              3:0] lg_rows_i,         // lg h, rows per child in each input tile
+    input logic [              3:0] lg_children_i,     // lg K
+    input acc_t                     work_i,            // input work tile (extension values)
+    input logic [              1:0] saved_array_i,     // input saved tile, same layout
+    input acc_t                     out_i,             // output work tile
+    input logic [              1:0] out_copy_array_i,
+    input logic                     out_copy_i,
+    input logic                     top_i,
+    input logic [Cfg.sym_width-1:0] lead_i,
 
     output logic [2:0] acc_valid_o,
     output acc_t [2:0] acc_o,
@@ -253,6 +257,10 @@ module ev_loc_prod #(
       write_q.block <= out_i.narrow ? '0 : prod_tag_q.block;
       write_q.sym_en <= '1;
       write_q.wdata <= out_data;
+      if (top_i && prod_tag_q.group >= saved_groups) begin
+        write_q.wdata <= '0;
+        if (prod_tag_q.group == saved_groups) write_q.wdata[0] <= lead_i;
+      end
     end
   end
 

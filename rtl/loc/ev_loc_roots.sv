@@ -73,8 +73,11 @@ module ev_loc_roots #(
   logic [7:0] pad_mask;
   logic [7:0] new_mask;
   group_t data_group;
+  logic [Latency-1:0][7:0] tag_byte_q;
+  logic [7:0] data_byte;
 
   assign data_group = (state_q == Count) ? tag_group_q[Latency-1] : group_q;
+  assign data_byte  = tag_byte_q[Latency-1];
 
   logic [RowWidth:0] rows_limit;
   assign rows_limit = (RowWidth + 1)'(1) << lg_n_i;
@@ -85,7 +88,7 @@ module ev_loc_roots #(
       row = {data_group, 3'(slot)};
       zero_mask[slot] = (rsp_i.rdata[slot*SlotCols] == '0) && (row < rows_limit);
       pad_mask[slot] = zero_mask[slot] && (16'(row) >= n_i);
-      new_mask[slot] = zero_mask[slot] && (16'(row) < n_i) && !bad_rows_i[row_t'(row)];
+      new_mask[slot] = zero_mask[slot] && (16'(row) < n_i) && !data_byte[slot];
     end
   end
 
@@ -184,8 +187,10 @@ module ev_loc_roots #(
     end
   end
 
+  // The bitmap byte of each read travels with it, so the byte select ends in a register
   always_ff @(posedge clk_i) begin
     tag_group_q <= {tag_group_q[Latency-2:0], group_q};
+    tag_byte_q  <= {tag_byte_q[Latency-2:0], bad_rows_i[{GroupWidth'(group_q), 3'b000}+:8]};
   end
 
   always_comb begin

@@ -33,23 +33,23 @@ module ev_loc_table #(
     return addr_t'(row >> 3);
   endfunction
 
-  // Bank requests
-  logic  [Banks-1:0] bank_read;
-  addr_t [Banks-1:0] bank_addr;
-  sym_t  [Banks-1:0] bank_rdata;
+  // Bank requests. The rows that share a bank are one row, so the address is an OR over the
+  // matching slots rather than a priority chain, which keeps the path from the requester short.
+  logic  [Banks-1:0][Banks-1:0] match;
+  logic  [Banks-1:0]            bank_read;
+  addr_t [Banks-1:0]            read_addr;
+  addr_t [Banks-1:0]            bank_addr;
+  sym_t  [Banks-1:0]            bank_rdata;
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      bank_read[bank] = 1'b0;
-      bank_addr[bank] = wr_addr_i;
-      if (!wr_en_i[bank]) begin
-        for (int unsigned slot = 0; slot < Banks; slot++) begin
-          if (rd_valid_i && rd_row_i[slot][2:0] == 3'(bank)) begin
-            bank_read[bank] = 1'b1;
-            bank_addr[bank] = addr_of(rd_row_i[slot]);
-          end
-        end
+      read_addr[bank] = '0;
+      for (int unsigned slot = 0; slot < Banks; slot++) begin
+        match[bank][slot] = rd_row_i[slot][2:0] == 3'(bank);
+        if (match[bank][slot]) read_addr[bank] |= addr_of(rd_row_i[slot]);
       end
+      bank_read[bank] = rd_valid_i && !wr_en_i[bank] && (match[bank] != '0);
+      bank_addr[bank] = wr_en_i[bank] ? wr_addr_i : read_addr[bank];
     end
   end
 

@@ -399,6 +399,8 @@ module tb_ev_fix #(
         1: bad_rows = '1;
         default: for (int r = 0; r < Rows; r++) bad_rows[r] = ($urandom_range(3) == 0);
       endcase
+      // ev_loc's table holds the factor one for every row outside B
+      foreach (forney_table[r]) if (!bad_rows[r]) forney_table[r] = 1;
       odds = 4 + $urandom_range(200);
       clear_first = ($urandom_range(4) != 0);
       clear_odds = ($urandom_range(2) == 0) ? 8 : 200;

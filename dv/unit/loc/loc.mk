@@ -3,9 +3,8 @@
 LOC_DIR = $(BUILD)/loc
 LOC_F = rtl/loc/ev_loc.f
 LOC_RTL = $(shell sed -n 's/^\([^+#].*\.sv\)$$/\1/p' $(LOC_F))
-# The testbench runs ev_loc against the design's ev_xform and ev_twid
-LOC_UNITS = rtl/xform/ev_xform_pkg.sv rtl/xform/ev_xform_lane.sv rtl/xform/ev_xform_agen.sv \
-	rtl/xform/ev_xform_ctrl.sv rtl/xform/ev_xform_transpose.sv rtl/xform/ev_xform.sv \
+# The testbench runs ev_loc against the design's ev_xform (its own file list) and ev_twid
+LOC_UNITS = $(filter-out $(LOC_RTL),$(shell sed -n 's/^\([^+#].*\.sv\)$$/\1/p' rtl/xform/ev_xform.f)) \
 	rtl/twid/ev_twid.sv
 LOC_TB_SRC = $(wildcard dv/unit/loc/*.sv)
 LOC_MODEL_SRC = $(wildcard dv/model/*.sv dv/model/*.svh)

@@ -240,7 +240,8 @@ module tb_ev_loc #(
   longint unsigned step_cycles[string];
 
   always @(posedge clk) begin
-    if (loc_busy) step_cycles[u_loc.state_q.name()] = step_cycles[u_loc.state_q.name()] + 1;
+    if (loc_busy)
+      step_cycles[u_loc.u_ctrl.state_q.name()] = step_cycles[u_loc.u_ctrl.state_q.name()] + 1;
   end
 
   function automatic int lg_of(int value);
@@ -355,32 +356,36 @@ module tb_ev_loc #(
     end
   endfunction
 
-  // LocBuild of one bad set: every coset value and every Forney factor of B
+  // LocBuild of one bad set: every coset value, and the Forney table at every position, which
+  // holds F_e for a row in B and one elsewhere
   task automatic build_case(int n, int k, bit erased[], string what);
     ev_code code;
     loc_done_t result;
     int t = n - k;
+    int positions = 1 << lg_of(n);
     code = new(fft, n, k);
     code.set_erasures(erased);
     set_bad(erased);
     run_cmd(ev_pkg::LocBuild, n, t, 0, 0, result);
     check_scale(code.lambda_coset, what);
-    foreach (erased[e]) begin
-      if (erased[e]) begin
-        rows_t rows;
-        syms_t values;
-        for (int slot = 0; slot < Slots; slot++) rows[slot] = row_t'(e);
-        read_forney(rows, values);
+    for (int base = 0; base < positions; base += Slots) begin
+      rows_t rows;
+      syms_t values;
+      for (int slot = 0; slot < Slots; slot++) rows[slot] = row_t'(base + slot);
+      read_forney(rows, values);
+      for (int slot = 0; slot < Slots && base + slot < positions; slot++) begin
+        int e = base + slot;
+        ev_sym_t expected = (e < n && erased[e]) ? code.forney[e] : ev_sym_t'(1);
         checks++;
-        if (values[0] != sym_t'(code.forney[e])) begin
+        if (values[slot] != sym_t'(expected)) begin
           errors++;
           if (errors < 20)
             $display(
                 "ERROR %s: Forney factor of row %0d is %h, model %h",
                 what,
                 e,
-                values[0],
-                code.forney[e]
+                values[slot],
+                expected
             );
         end
       end
@@ -397,6 +402,23 @@ module tb_ev_loc #(
     end
   endtask
 
+  // Bad rows in one chunk of n - k rows only, so the values of Lambda_B' come from that chunk
+  task automatic build_in_chunk(int n, int k, int chunk, int count);
+    bit erased[];
+    int t = n - k;
+    int placed = 0;
+    erased = new[n];
+    foreach (erased[i]) erased[i] = 0;
+    while (placed < count) begin
+      int row = chunk * t + $urandom_range(t - 1);
+      if (!erased[row]) begin
+        erased[row] = 1;
+        placed++;
+      end
+    end
+    build_case(n, k, erased, $sformatf("in chunk %0d", chunk));
+  endtask
+
   task automatic build_chunk0(int n, int k);
     bit erased[];
     erased = new[n];
@@ -405,7 +427,9 @@ module tb_ev_loc #(
   endtask
 
   // LocRoots: a locator built by the model from a set of roots, optionally spoiled
-  task automatic roots_case(int n, int k, bit bad[], int roots[$], bit spoil, string what);
+  // A bound above n - k (cmd_t) is what VERIFY sends: lg T = lg N, so |B| never passes it
+  task automatic roots_case(int n, int k, bit bad[], int roots[$], bit spoil, string what,
+                            int cmd_t = 0);
     ev_code code;
     loc_done_t result;
     bit root_set[];
@@ -417,7 +441,7 @@ module tb_ev_loc #(
     int pads = 0;
     int fresh[$];
     bit expect_fail;
-    int t = n - k;
+    int t = (cmd_t > 0) ? cmd_t : n - k;
 
     code = new(fft, n, k);
     root_set = new[n];
@@ -535,6 +559,7 @@ module tb_ev_loc #(
       if (!bad[row] && !(row inside {roots})) roots.push_back(row);
     end
     roots_case(n, k, bad, roots, 0, "B past T");
+    roots_case(n, k, bad, roots, 0, "B past T, bound N", big_n);
 
     // Padding root
     if (big_n > n) begin
@@ -577,19 +602,25 @@ module tb_ev_loc #(
     build_sizes(4, 2, '{0, 1, 2, 2});
     build_sizes(16, 8, '{0, 1, 2, 3, 4, 5, 6, 7, 8});
     build_chunk0(16, 8);
+    build_in_chunk(16, 8, 1, 8);
+    build_in_chunk(16, 8, 1, 3);
     build_sizes(24, 16, '{1, 5, 8});
     build_sizes(12, 8, '{3, 4});
     if (LgNMax >= 6) begin
       build_sizes(64, 32, '{0, 1, 2, 9, 17, 31, 32});
       build_chunk0(64, 32);
+      build_in_chunk(64, 32, 1, 9);
     end
     if (LgNMax >= 7) begin
       build_sizes(128, 64, '{33, 64});
       build_sizes(100, 68, '{20, 32});
+      build_in_chunk(100, 68, 2, 20);
     end
     if (LgNMax >= 10) begin
       build_sizes(1024, 960, '{1, 17, 63, 64});
       build_chunk0(1024, 960);
+      build_in_chunk(1024, 960, 7, 40);
+      build_in_chunk(1024, 960, 15, 64);
     end
   endtask
 
