@@ -485,6 +485,7 @@ module ev_rdma #(
       .n_i            (job_n),
       .t_i            (job_t),
       .k_i            (job_k),
+      .count_erased_i (ctx_q.opcode != ev_pkg::OpVerify),
       .slots_i        (slots),
       .ptr_valid_i    (ptr_valid),
       .ptr_ready_o    (ptr_ready),

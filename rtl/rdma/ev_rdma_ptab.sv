@@ -28,6 +28,8 @@ module ev_rdma_ptab #(
     input logic [IndexWidth-1:0] n_i,
     input logic [IndexWidth-1:0] t_i,
     input logic [IndexWidth-1:0] k_i,
+    // VERIFY ignores the erased marks of its pointer list
+    input logic                  count_erased_i,
 
     input slot_t [ev_rdma_pkg::CmdSlots-1:0] slots_i,
 
@@ -238,7 +240,7 @@ module ev_rdma_ptab #(
       bad_q <= '0;
       located_q <= '0;
       bad_count_q <= '0;
-    end else if (writer_req && entry_data[ErasedBit]) begin
+    end else if (writer_req && entry_data[ErasedBit] && count_erased_i) begin
       bad_q[RowWidth'(position)] <= 1'b1;
       bad_count_q <= bad_count_q + IndexWidth'(1);
     end else if (mark_write && !bad_q[mark_row_q]) begin
