@@ -64,9 +64,11 @@ address in memory of its first byte. Row beats come from five sources:
      - 16 bytes at ``cpl_req_i.addr``, outside the command slots.
 
 Shard rows need the shard address, which the front end gets from ev_rdma's pointer
-table with one lookup per row beat (per row for the generated sources). The column
-byte offset and the number of symbols left before the end of the shard are computed
-while the lookup is out. Symbols at or past the end of the shard are masked, and
+table with one lookup per run: one per row for the generated sources, and one per
+group of ``XformRunBeats`` beats from ev_xform (per beat when that is 1). The later
+beats of a group skip the lookup and take the address of the beat before them. The
+column byte offset and the number of symbols left before the end of the shard are
+computed while the lookup is out. Symbols at or past the end of the shard are masked, and
 so are symbols with ``sym_en`` low.
 
 A row beat at byte address X covers memory bytes X .. X + 63, which fall into at
@@ -100,7 +102,9 @@ b of a row (column b times the beats' symbol count) belongs to group b /
 ``XformRunBeats``. The beats of one group of one row must arrive on ``beat_i``
 one after another in column order, with no other beat between them, and groups of
 all rows may come in any order. With 1, the default, every beat stands alone and the
-beats may come in any order, which is what the transposer gives today.
+beats may come in any order. ev_top sets 32 at the default build, the widest block
+window of ev_xform's transposer, which sends every row of a block as back-to-back
+groups (see the ev_xform section, Write stream).
 
 The issue stage waits for a free ID and for room in the W FIFO, then loads the AW
 register, records the ID's command slot and list index, and pushes the burst's W
@@ -160,8 +164,8 @@ For one ev_xform beat:
      - Beat handshake into the first stage, with position, list index and the
        absolute column.
    * - 1
-     - Pointer lookup request, once the second stage is empty. Column byte offset
-       and bytes left in the shard.
+     - Pointer lookup request, once the second stage is empty, for the first beat of
+       a group. Column byte offset and bytes left in the shard.
    * - 2
      - Lookup response, used in the cycle it arrives. The row beat enters the
        address stage.
@@ -173,9 +177,11 @@ For one ev_xform beat:
      - AW register loaded and first W beat pushed. A second beat or burst takes
        the next cycle.
 
-The lookup stage takes one beat every two cycles, because a lookup is only raised
-into an empty second stage (so that a raised request never drops). The issue stage
-needs one cycle per burst, and the bursts in flight are bounded by the 32 IDs.
+A beat with a lookup takes two cycles in the lookup stage, because a lookup is only
+raised into an empty second stage (so that a raised request never drops). A later beat
+of a group needs no lookup and moves into the second stage in the cycle that the item
+before it leaves, so a group passes at one beat per cycle. The issue stage needs one
+cycle per burst, and the bursts in flight are bounded by the 32 IDs.
 
 .. list-table::
    :header-rows: 1
@@ -188,11 +194,24 @@ needs one cycle per burst, and the bursts in flight are bounded by the 32 IDs.
      - 0.088 row beats per cycle, 32 writes in flight, 1.9 beats per burst
    * - The same with groups of eight beats per row, ``XformRunBeats`` = 8
        (``wdma-unit-runs-rate``)
-     - 0.416 row beats per cycle, 28 writes in flight, 7.9 beats per burst
+     - 0.560 row beats per cycle, 32 writes in flight, 7.9 beats per burst, 256
+       lookups for 2,048 beats (0.416 and one lookup per beat before)
+   * - The same with groups of 64 beats, a whole row of 32 beats per group
+       (``wdma-unit-runs64-rate``)
+     - 0.824 row beats per cycle, 19 writes in flight, 21.8 beats per burst, 64
+       lookups for 2,048 beats
 
 With one row beat per burst the write-out rate is set by 32 bursts per memory
-latency. With groups of beats the bursts are longer and the IDs no longer bound the
-rate. The lookup stage, at one beat every two cycles, becomes the limit instead.
+latency. With groups of eight beats the bursts are longer but still bounded by the
+IDs, at about 32 x 8 beats per memory latency. With whole rows as groups the IDs are
+no longer the limit. The unit test's pointer port is ready 80 % of the time, which
+costs one cycle per missed lookup.
+
+At the top level with ev_top's ``XformRunBeats`` = 32, ``make tb-test-host_write_out``
+gives 0.518 write-out beats per cycle while the write-out runs, against 0.198 with single
+beats, and RECOVER (4096, 2048) with 4 KiB shards, whose rows come from the scratchpad,
+takes 6,123,109 cycles in ``make tb-test-recover_perf`` (6,136,889 before), 1.058 times
+its bound.
 
 Storage
 -------
@@ -216,6 +235,9 @@ Storage
    * - Scratchpad read tags
      - 4 entries
      - ``ev_fifo``
+   * - Address and list index of the last lookup, for the rest of its run
+     - 64 + 16 bits
+     - flops
 
 Ports
 -----
@@ -283,7 +305,8 @@ Each module ends with its concurrent assertions. Together they check that:
 * every AW is an aligned, full-width INCR burst inside one 4 KiB page, every W beat
   belongs to a started burst, and every W beat of a lone row beat has a strobe;
 * the beats of a run reach the address stage together, with one offset and no other
-  item between them, a run covers no more lines than its beats plus one, and a
+  item between them, a beat that reuses an address belongs to the shard of the last
+  lookup, a run covers no more lines than its beats plus one, and a
   burst of a run is complete before the next burst or lone beat starts;
 * AW, W, the scratchpad read request, the pointer request, the completion response
   and every internal valid/ready output hold valid and payload until the

@@ -295,38 +295,115 @@ parity-buffer reads per frame.
 Write stream
 ------------
 
-With ``XfDstWrite`` the results go to the transposer instead of a bank, in the cycle
-they leave the lanes (there is no port to schedule). A beat is ``beat_syms`` = 512/m
-adjacent columns of one row, starting at a multiple of ``beat_syms``. The
-transposer collects one block, that is, all the accesses of one row set across a
-window of columns: ``beat_syms`` columns for the single-block shapes, and
-max(``beat_syms``, 2 x LANES) columns for the others. A block holds at most eight
-beats (lines), for example 8 rows x 32 columns at m = 16 in a three-layer pass,
-filled by eight accesses at 16 lanes. Each access is scattered into the block buffer
-by line as it arrives, through a small mux per chunk of LANES/4 symbols whose select
-depends only on the shape and the access's place in the block. Once the block's last
-access is in, its lines leave as beats, one per cycle, and lines whose first column
-is at or beyond ``col_count`` are skipped. So a pass sends exactly 2^``lg_size`` x
-ceil(``col_count`` / ``beat_syms``) beats, with ``sym_en`` low for the columns from
-``col_count`` on.
+With ``XfDstWrite`` the results go to the transposer instead of a bank. A beat is
+``beat_syms`` = 512/m adjacent columns of one row, starting at a multiple of
+``beat_syms``. ev_wdma writes best when the beats of one row come back to back, so the
+transposer collects a block, that is, every access of one row set over a window of
+columns, and once the block is complete it sends the block row by row. A block has the
+rows of the shape's row set (eight for the three-layer and two-layer shapes, four for
+the two-layer shape at 0, two for one layer, one for a copy). Its window is
+``XformRunBeats`` beats wide, at least one beat and at least 2 x LANES columns, and a
+pass with fewer columns gets a narrower window. The address generator walks the column
+blocks of a row set fastest, so the accesses of one block follow each other.
 
-The address generator reserves a block buffer before it starts the first access of
-a block, so backpressure on ``beat_ready_i`` stalls the pass at the start of a block
-and nothing in the lane pipeline ever waits. A buffer is free again when its last
-beat has left. There are two buffers, or three where a three-layer block fills in
-less time than a group's result age plus its eight beats (32 lanes at m = 16), so
-that a three-layer write-out pass runs at full rate while ``beat_ready_i`` stays
-high. Write-out passes with other shapes fill a block in fewer cycles and can run
-slower, which the write-out does not notice because ev_wdma takes far less than a
-beat per cycle.
+Runs
+~~~~
 
-Because a block holds one window of columns, the beats of one row arrive one window
-at a time, interleaved with the other rows of the block. ev_wdma therefore writes
-one burst of one beat per row and block (two beats for the wider window of the
-multi-block shapes at 32 lanes). Longer bursts would need a deeper block buffer that
-collects several windows of the same row set. No buffer can lengthen them for the
-tile of N = 4,096 rows at m = 16, which is 32 columns wide, because each of its rows
-is a single beat.
+The order of the beats is the contract with ev_wdma. Beat b of a row (columns b x
+``beat_syms`` onwards) belongs to group b / ``XformRunBeats``. The transposer sends the
+rows of a block one after another and the beats of each row in column order, and
+because every window starts at a multiple of its width, which is a multiple of
+``XformRunBeats`` beats, every group arrives whole, with no other beat between its
+beats. Beats whose first column is at or beyond ``col_count`` are not sent, and the last
+beat of a row has ``sym_en`` low for the columns from ``col_count`` on, so a pass sends
+exactly 2^``lg_size`` x ceil(``col_count`` / ``beat_syms``) beats. ev_wdma writes each
+group as one burst, cut only at the end of the shard and at 4 KiB pages.
+
+For example, ev_top builds the default configuration with ``XformRunBeats`` = 32. The
+last forward pass of a (1024, 960) tile with 4 KiB shards (64 rows by 1,024 columns,
+three layers at layer 0) has eight row sets, and the whole width of a row set, 32 beats,
+is one block. Each of its rows leaves as 32 consecutive beats, which ev_wdma writes as
+one 2 KiB burst. A tile of N = 4,096 rows at 4 KiB shards has 32 columns, so each of its
+rows is a single beat, and no block depth can give it longer bursts.
+
+Block buffer
+~~~~~~~~~~~~
+
+Blocks are kept in eight one-port RAM banks (``ev_ram_1p`` tiles onto macros in the
+layout build). A word is the LANES/4 symbols that one slot of an access carries for one
+row (64 bits in the default build), so a slot is always written whole, which suits the
+macros, which have no write mask. Within a block, let r be the row index in the row set
+(0 to 7, slot q's row index is q masked to the shape's rows) and c the column block
+counted from the start of the window. The word of (r, c) goes to bank (c mod 8) XOR
+skew(r) at word row c / 8 of row r, where skew(r) = 7 r0 XOR 2 r1 XOR 4 r2:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Shape
+     - The eight slots of an access
+   * - three-layer, two-layer
+     - one column block, rows 0 to 7. skew is one-to-one on three bits.
+   * - two-layer at 0
+     - rows 0 to 3 and column block bit 2. skew(0..3) = 0, 7, 2, 5 differ in bits
+       0 and 1, and bit 2 separates the blocks.
+   * - one layer
+     - rows 0 and 1 and two of the three low column block bits. skew(1) = 7 lies
+       outside the span of any two of them.
+   * - copy
+     - row 0 and column blocks 8a to 8a + 7.
+
+So every access writes each bank exactly once, all in one cycle. A beat of row r is
+``beat_syms`` / (LANES/4) consecutive words, which lie in different banks at one address
+when there are at most eight of them. With fewer than 16 lanes at m = 16 (fewer than 32 at
+m = 8) a beat is read in parts of eight words, and the parts are gathered into a
+register. With 32 lanes at m = 16 a word row holds two beats and a read touches four
+banks. For example, in the default build the word of row index 3 (skew 5) and window
+column block 10 is in bank 2 XOR 5 = 7 at word row 1 of row 3.
+
+The word address is ((block x 8 + r) x 2^d) + c / 8, where 2^d word rows per row is the
+pass's block depth, the smallest power of two that holds the pass's columns (one word
+row is 2 x LANES columns), within the window. Each bank has room for two blocks of the
+greatest depth, and for as many shallower blocks as a three-layer pass needs to run
+at full rate, up to four. A pass uses as many blocks as fit at its depth, up to four:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Default build, ``XformRunBeats`` = 32
+     - Columns of the pass
+     - Blocks
+   * - depth 32 word rows (32 beats per row)
+     - 513 or more
+     - 2
+   * - depth 16 word rows or less
+     - up to 512
+     - 4
+
+The RAM is then 512 words of 64 bits per bank, 256 Kib in all.
+
+The address generator reserves a block before it starts the first access of a block, and
+a block is free again once its last line has been read, so backpressure on
+``beat_ready_i`` stalls the pass only at the start of a block and nothing in the lane
+pipeline ever waits. Which block is written next and which is read next follow a ring,
+and both restart at the first block whenever no block is reserved, so a pass of another
+depth starts from a clean ring.
+
+Timing
+~~~~~~
+
+A write-stream group's result is captured in the phase's result hold, as for the other
+destinations, and written to the banks from there one cycle later, which keeps the bank
+select off the lane output. Writes have the banks first. A line is read in a cycle
+without a write, and its words come back one cycle later, are put back in column order
+(the same skew) and go into a beat FIFO of two entries (three at 32 lanes and m = 16,
+where each access brings two beats). A line is only read while its FIFO entry is free,
+counted from the read to the beat's handshake, so a full FIFO holds the reads and never
+drops a beat. A three-layer pass brings one access every three cycles and leaves four of
+every six cycles for reads, which is at least as fast as the beats come, and the spare
+blocks absorb the drain of the last one.
 
 Masking and scaling
 -------------------
@@ -412,18 +489,22 @@ Storage
    * - request registers (scratchpad, parity buffer)
      - 2 x ``arr_req_t``
      - about 1,500
-   * - transposer block buffers
-     - 2 or 3 x 8 x 512
-     - 8,192
+   * - transposer beat FIFO, and row, column and enables of the line being read
+     - 2 x ``row_beat_t`` (3 at 32 lanes and m = 16), plus about 60
+     - 1,210
+   * - transposer block state (row, window, beats, full) of four blocks
+     - 4 x 34
+     - 136
+   * - transposer part gather (fewer than 16 lanes at m = 16)
+     - (parts - 1) x 8 words
+     - 0
 
-The block buffers are 4,096 bits each (8,192 or 12,288 bits in all) and stay in
-flops. Each buffer is at the size limit for flops, and the access pattern does not
-suit a one-port RAM. An access scatters chunks of LANES/4 symbols into up to eight
-lines in one cycle while a whole 512-bit line is read out in another, and the RAM
-macros have no write mask. A RAM version would need one RAM per line and chunk
-(64 RAMs of two or three words in the default build), each tiled onto its own
-macro, which costs far more area than the flops. In all, the default build has
-about 14,500 flops.
+The transposer's blocks are in RAM (see Write stream): eight ``ev_ram_1p`` banks
+of LANES/4 x m bits, 512 words each in the default build with ``XformRunBeats`` = 32
+(256 Kib, two 256 x 64 macros per bank), and 512 words of 16 bits in the
+layout build (4 lanes, ``XformRunBeats`` = 8, two 512 x 8 macros per bank). By the
+rows above, the default build has about 7,700 flops, against about 14,500 when the
+blocks were kept in flops.
 
 Structure
 ---------
@@ -448,8 +529,8 @@ Structure
      - GF(2^m) multiplier: carry-less product and reduction as balanced XOR
        trees.
    * - ``ev_xform_transpose``
-     - Write-out transposer: two or three block buffers, the scatter of accesses
-       into lines and the beat output register.
+     - Write-out transposer: the block RAM in eight skewed banks, the block ring,
+       the line walk and the beat FIFO.
    * - ``ev_xform_pkg``
      - Shape and lane-step encodings, slot pairing and the group read age, shared
        by the modules above.
@@ -487,6 +568,11 @@ Parameters
    * - ``ScaleLatency``
      - 2
      - Cycles from a scale request to its factors (``TwidLatency`` by default).
+   * - ``XformRunBeats``
+     - 1
+     - Widest block window in beats, and the group of beats of a row that is sent
+       back to back. A power of two, the same value as ev_wdma's (32 from ev_top at
+       the default build).
    * - ``arr_req_t``, ``arr_rsp_t``, ``row_beat_t``, ``twid_req_t``,
        ``twid_rsp_t``, ``pass_t``, ``pass_done_t``
      - ``logic``
@@ -578,10 +664,11 @@ Every module ends with its concurrent assertions, checked in simulation with
      - The operand and factor registers hold when a step does not multiply, and
        a step always has a known operation.
    * - ``ev_xform_transpose``
-     - No block buffer is written while it drains, no block is written without a
-       reservation, no more blocks are reserved than there are buffers, no
-       buffer is released twice, and ``beat_o`` holds valid and payload until
-       ready.
+     - No block is written while it drains or without a reservation, no more
+       blocks are reserved than fit at the pass's depth, no block is released
+       twice, every access writes each bank exactly once, the beat FIFO never
+       overflows and sends no beat that no read counted, and ``beat_o`` holds
+       valid and payload until ready.
 
 Verification
 ------------
@@ -643,21 +730,33 @@ match the expected image, so a write to a wrong place is caught too.
    * - ``perf``
      - Butterflies per cycle of long passes, which must be LANES for three-layer
        and two-layer passes and LANES/2 for one-layer passes.
+   * - ``runs``
+     - Write-out of every shape (three layers at 0 and 3, two layers at 1 and at
+       0, one layer, copy) at column counts around one beat, one run and several
+       runs, under four levels of backpressure down to 5 %. Besides the data, the
+       testbench checks every beat against the run rule: a beat that is not the
+       first of its group must follow the previous beat of its row, and a group
+       must be complete before another starts. With ``XformRunBeats`` above 1 it
+       also requires a run of full length to have been seen.
 
 Every configuration runs every test (``make test-xform-<config>``). ``make test``
-runs the default build (m = 16, 16 lanes) with and without ev_fix on the path, and
-``make sweep-xform`` runs m = 16 and m = 8 at 4, 8, 16 and 32 lanes, three
-configurations with other read, twiddle and scale latencies (5, 4, 3 and 1, 1, 1
-and 2, 4, 1), and seven with ev_fix on the path (m = 16 at 4, 8, 16 and 32 lanes,
-m = 8 at 4 and 32 lanes, and 8 lanes with latencies 1, 1, 1), eighteen in all.
+runs the default build (m = 16, 16 lanes) with and without ev_fix on the path, each
+with ``XformRunBeats`` = 1 and 32. ``make sweep-xform`` runs m = 16 and m = 8 at 4, 8,
+16 and 32 lanes, three configurations with other read, twiddle and scale latencies
+(5, 4, 3 and 1, 1, 1 and 2, 4, 1), seven with ev_fix on the path (m = 16 at 4, 8, 16
+and 32 lanes, m = 8 at 4 and 32 lanes, and 8 lanes with latencies 1, 1, 1), all of
+these with single beats, and ten with runs: 32 beats at 16 lanes with and without
+ev_fix, 2, 8 and 64 beats at 16 lanes, 8 beats at 4, 8 and 32 lanes (the last with
+ev_fix) at m = 16 and at 4 and 32 lanes at m = 8, 28 in all.
 
 Measured results
 ----------------
 
-Butterflies per cycle in the default build, in steady state (over the span of the reads)
-and including setup and drain, on passes over a whole scratchpad half, measured by
-``make test-xform-m16_l16`` and, with ev_fix on the scratchpad path, by
-``make test-xform-m16_l16_fix``:
+Butterflies per cycle in the default build with ``XformRunBeats`` = 32, the value that
+ev_top sets, in steady state (over the span of the reads) and including setup and
+drain, on passes over a whole scratchpad half, measured by
+``make test-xform-m16_l16_runs32`` and, with ev_fix on the scratchpad path, by
+``make test-xform-m16_l16_fix_runs32``:
 
 .. list-table::
    :header-rows: 1
@@ -677,9 +776,9 @@ and including setup and drain, on passes over a whole scratchpad half, measured 
      - 16
    * - three layers, write-out
      - 16.00
-     - 15.97
+     - 15.50
      - 16.00
-     - 15.97
+     - 15.49
      - 16
    * - two layers at 0 and at 1
      - 16.00
@@ -694,22 +793,32 @@ and including setup and drain, on passes over a whole scratchpad half, measured 
      - 7.96
      - 8
    * - two layers at 0, write-out
-     - 12.81
-     - 12.78
-     - 10.67
-     - 10.65
+     - 15.77
+     - 15.39
+     - 15.66
+     - 15.27
      - not specified
    * - one layer, write-out
-     - 5.34
-     - 5.32
-     - 4.00
-     - 3.99
+     - 7.88
+     - 7.69
+     - 7.77
+     - 7.57
      - not specified
 
-In every configuration of the sweep the three-layer passes (in place and
-write-out) and the two-layer passes reach LANES butterflies per cycle in steady
-state, and the one-layer passes LANES/2. The write-out passes of the other shapes
-slow down with ev_fix on the path, because a block buffer is held three cycles
-longer per block while the number of buffers is still sized for the three-layer
-pass. They only occur for T = 2, 4 and 16, whose last forward pass is a one-layer
-or two-layer pass at 0. The copy write-out of T = 1 is not measured.
+A write-out pass now ends with the drain of its last block, up to 256 beats, which
+costs about 3 % of a pass over a whole half. The write-out passes of the narrow shapes
+reached only 12.81 and 5.34 (10.67 and 4.00 with ev_fix) when the blocks were two or
+three flop buffers of one beat per row, and come close to the full rate now, because
+their blocks are deeper and there are up to four of them. With single beats
+(``make test-xform-m16_l16`` and ``test-xform-m16_l16_fix``) the same passes give 16.00
+and 8.00, or 13.72 and 6.00 with ev_fix, and the three-layer write-out 16.00 (15.97 and
+15.96 whole pass). In the 27 sweep configurations that have been run with this
+transposer, the three-layer passes (in place and write-out) and the two-layer passes
+reach LANES butterflies per cycle in steady state, and the one-layer passes LANES/2. The
+one with ev_fix at 8 lanes and latencies 1, 1, 1 has not been run with it.
+
+At the top level, with ev_top's ``XformRunBeats`` = 32, ``make tb-test-encode_perf``
+gives 4.914 data symbols per cycle on (1024, 960) (4.552 with single beats), and
+``make tb-test-host_write_out`` gives 0.518 write-out beats per cycle while write-out
+runs (0.198 before) with a mean burst of 19.87 beats (1.00 before). Its rows are 32
+beats, and the bursts of rows that cross a 4 KiB page are split there.

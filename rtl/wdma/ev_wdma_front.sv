@@ -107,6 +107,7 @@ module ev_wdma_front #(
     logic [IndexWidth-1:0] row;
     logic [IndexWidth-1:0] list_index;
     logic need_lookup;
+    logic reuse;  // a later beat of a run takes the address of the beat before it
     logic [PosWidth-1:0] pos;
     logic [BeatSyms-1:0] sym_en;
     logic [ev_pkg::AxiDataWidth-1:0] data;
@@ -241,7 +242,8 @@ module ev_wdma_front #(
       intake_item.kind = ItemShard;
       intake_item.row = IndexWidth'(beat_i.row);
       intake_item.list_index = (position < t_i) ? k_i + position : position - t_i;
-      intake_item.need_lookup = 1'b1;
+      intake_item.need_lookup = (XformRunBeats == 1) || group_first;
+      intake_item.reuse = !intake_item.need_lookup;
       intake_item.pos = PosWidth'(cmd.col_base) + PosWidth'(beat_i.col);
       intake_item.sym_en = beat_i.sym_en;
       intake_item.data = beat_i.data;
@@ -330,13 +332,16 @@ module ev_wdma_front #(
   end
 
   // First stage: lookup request. It waits for an empty second stage, so a
-  // request once raised stays up until the handshake.
+  // request once raised stays up until the handshake. An item without a lookup
+  // follows the second stage's item in the cycle that one leaves, so the beats
+  // of a run pass at one per cycle.
   always_comb begin
     ptr_req_o = '0;
     ptr_req_o.list_index = f1_q.list_index;
   end
   assign ptr_req_valid_o = f1_valid_q && f1_q.need_lookup && !f2_valid_q;
-  assign f1_advance = f1_valid_q && !f2_valid_q && (!f1_q.need_lookup || ptr_req_ready_i);
+  assign f1_advance = f1_valid_q && (f1_q.need_lookup ? (!f2_valid_q && ptr_req_ready_i) :
+                                                        (!f2_valid_q || f2_advance));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -376,11 +381,25 @@ module ev_wdma_front #(
     end
   end
 
-  // Second stage: lookup response, used in the cycle it arrives or kept
-  assign f2_addr   = f2_got_q ? f2_addr_q : ptr_rsp_i.addr;
+  // Second stage: lookup response, used in the cycle it arrives or kept. The
+  // address of the last item that had a lookup stays for the rest of its run.
+  logic [ev_pkg::HostAddrWidth-1:0] run_addr_q;
+  logic [IndexWidth-1:0] run_index_q;
+
+  assign f2_addr   = f2_q.reuse ? run_addr_q : f2_got_q ? f2_addr_q : ptr_rsp_i.addr;
   assign f2_erased = f2_got_q ? f2_erased_q : ptr_rsp_i.erased;
-  assign f2_ready  = !f2_q.need_lookup || f2_got_q || ptr_rsp_valid_i;
-  assign f2_dead   = slots_i[f2_q.slot].dead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_addr_q  <= '0;
+      run_index_q <= '0;
+    end else if (f2_advance && f2_q.need_lookup) begin
+      run_addr_q  <= f2_addr;
+      run_index_q <= f2_q.list_index;
+    end
+  end
+  assign f2_ready = !f2_q.need_lookup || f2_got_q || ptr_rsp_valid_i;
+  assign f2_dead  = slots_i[f2_q.slot].dead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -729,6 +748,11 @@ module ev_wdma_front #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       run_open && item_valid_o |-> !item_o.run_start && item_o.slot == run_slot_q)
   else $error("ev_wdma_front: run broken by another item");
+
+  a_run_reuse_same_shard :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      f2_valid_q && f2_q.reuse && !f2_dead |-> f2_q.list_index == run_index_q)
+  else $error("ev_wdma_front: run beat reuses the address of another shard");
 
   a_tag_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag_push |-> tag_in_ready)

@@ -15,6 +15,7 @@ module ev_xform #(
     parameter int unsigned BufWriteLatency = ev_pkg::SpadWriteLatency,
     parameter int unsigned TwidLatency = ev_pkg::TwidLatency,
     parameter int unsigned ScaleLatency = ev_pkg::TwidLatency,
+    parameter int unsigned XformRunBeats = 1,
     parameter type arr_req_t = logic,
     parameter type arr_rsp_t = logic,
     parameter type row_beat_t = logic,
@@ -75,20 +76,18 @@ module ev_xform #(
   localparam int unsigned ColWidth = $clog2(Cfg.half_symbols);
   localparam int unsigned BlockWidth = ColWidth - ColBits;
   localparam int unsigned BeatSyms = Cfg.axi_data_width / Cfg.sym_width;
-  localparam int unsigned MaxBlockAccesses = 4 * BeatSyms / Lanes;
+  localparam int unsigned WindowSyms = (BeatSyms > AccessSyms) ? BeatSyms : AccessSyms;
+  localparam int unsigned BlockSyms =
+      (XformRunBeats * BeatSyms > WindowSyms) ? XformRunBeats * BeatSyms : WindowSyms;
+  localparam int unsigned MaxBlockAccesses = Slots * BlockSyms / AccessSyms;
   localparam int unsigned KWidth = (MaxBlockAccesses > 1) ? $clog2(MaxBlockAccesses) : 1;
   localparam int unsigned Phases = 2;
 
-  // Block buffers of the write stream: a three-layer pass must find a free buffer when it
-  // starts a block, and a buffer is free again a result age, one cycle and eight beats after
-  // the last access of its block started
+  // A three-layer group writes its result to the transposer this many cycles after it starts
   localparam int ReadLatency = (SpadReadLatency > BufReadLatency) ? SpadReadLatency : BufReadLatency;
-  localparam int ThreeLayerResultAge = read_age(
+  localparam int StreamResultAge = read_age(
       ReadLatency, TwidLatency, ScaleLatency
-  ) + ReadLatency + 2 * MaxSteps;
-  localparam int ThreeLayerBlockCycles = (8 * BeatSyms / AccessSyms) * MaxSteps;
-  localparam int StreamBuffers =
-      1 + (ThreeLayerResultAge + 7 + ThreeLayerBlockCycles - 1) / ThreeLayerBlockCycles;
+  ) + ReadLatency + 2 * MaxSteps + 1;
   localparam int unsigned Factors = Slots;
   localparam int unsigned MaskGroupRows = 8;
 
@@ -207,6 +206,7 @@ module ev_xform #(
 
   ev_xform_agen #(
       .Cfg(Cfg),
+      .XformRunBeats(XformRunBeats),
       .pass_t(pass_t),
       .group_t(group_t)
   ) u_agen (
@@ -619,14 +619,29 @@ module ev_xform #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (result_tap && !dst_stream) result_q[result_group.phase] <= result_data;
+    if (result_tap) result_q[result_group.phase] <= result_data;
     if (accum_capture_tap && dst_accum) accum_q[accum_phase] <= pbuf_rsp_i.rdata;
     else if (issue && issue_step == '0 && scale_accum) accum_q[issue_phase] <= delta_live;
   end
 
+  // A write-stream result goes to the transposer from the result hold one cycle after it is
+  // captured, which keeps the bank select off the lane output path
+  logic   stream_write_q;
+  group_t stream_group_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stream_write_q <= 1'b0;
+    else stream_write_q <= result_tap && dst_stream;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (result_tap && dst_stream) stream_group_q <= result_group;
+  end
+
   ev_xform_transpose #(
       .Cfg(Cfg),
-      .Buffers(StreamBuffers),
+      .RunBeats(XformRunBeats),
+      .ResultAge(StreamResultAge),
       .row_beat_t(row_beat_t),
       .group_t(group_t)
   ) u_transpose (
@@ -636,11 +651,12 @@ module ev_xform #(
       .row_base_i(pass.row_base),
       .col_count_i(pass.col_count),
       .slot_row_i(slot_row_q),
+      .slot_block_i(slot_block_q),
       .reserve_i(reserve),
       .credit_o(credit),
-      .write_i(result_tap && dst_stream),
-      .group_i(result_group),
-      .data_i(result_data),
+      .write_i(stream_write_q),
+      .group_i(stream_group_q),
+      .data_i(result_q[stream_group_q.phase]),
       .beat_valid_o(beat_valid_o),
       .beat_ready_i(beat_ready_i),
       .beat_o(beat_o),

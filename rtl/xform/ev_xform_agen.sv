@@ -5,6 +5,7 @@
 
 module ev_xform_agen #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
+    parameter int unsigned XformRunBeats = 1,
     parameter type pass_t = logic,
     parameter type group_t = logic
 ) (
@@ -39,7 +40,9 @@ module ev_xform_agen #(
   localparam int unsigned AccessSyms = 2 * Cfg.lanes;
   localparam int unsigned WindowSyms = (BeatSyms > AccessSyms) ? BeatSyms : AccessSyms;
   localparam int unsigned WindowBlocksLog = 3;
-  localparam int unsigned MaxBlockAccesses = 4 * BeatSyms / Cfg.lanes;
+  localparam int unsigned BlockSyms =
+      (XformRunBeats * BeatSyms > WindowSyms) ? XformRunBeats * BeatSyms : WindowSyms;
+  localparam int unsigned MaxBlockAccesses = 8 * BlockSyms / AccessSyms;
   localparam int unsigned KWidth = (MaxBlockAccesses > 1) ? $clog2(MaxBlockAccesses) : 1;
 
   typedef logic [RowWidth-1:0] row_t;
@@ -47,12 +50,12 @@ module ev_xform_agen #(
   typedef logic [LimitWidth-1:0] limit_t;
   typedef logic [KWidth-1:0] k_t;
 
-  // Accesses per transposer block: the row set's rows times a window of columns, over
-  // the 2 x lanes symbols of an access
-  localparam k_t KMaskSingle = k_t'(8 * BeatSyms / AccessSyms - 1);
-  localparam k_t KMaskTwoZero = k_t'(4 * WindowSyms / AccessSyms - 1);
-  localparam k_t KMaskOne = k_t'(2 * WindowSyms / AccessSyms - 1);
-  localparam k_t KMaskCopy = k_t'(WindowSyms / AccessSyms - 1);
+  // Accesses per transposer block: the row set's rows times the block's window of columns,
+  // over the 2 x lanes symbols of an access
+  localparam k_t KMaskSingle = k_t'(8 * BlockSyms / AccessSyms - 1);
+  localparam k_t KMaskTwoZero = k_t'(4 * BlockSyms / AccessSyms - 1);
+  localparam k_t KMaskOne = k_t'(2 * BlockSyms / AccessSyms - 1);
+  localparam k_t KMaskCopy = k_t'(BlockSyms / AccessSyms - 1);
 
   // Pass geometry, registered at setup
   row_t   row_free_q;

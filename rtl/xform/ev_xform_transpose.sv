@@ -1,16 +1,22 @@
-// Write-out transposer. A block is the accesses of one row set over a window of columns, at
-// most eight beats of beat_syms symbols. Each access is scattered into the block buffer by
-// line (one row and one beat) as it is written, so the beats leave as whole lines, one per
-// cycle. There are two or three block buffers, and the address generator reserves one before
-// it starts a block, so backpressure stalls new blocks and never the lanes.
+// Write-out transposer. A block is the accesses of one row set over a window of up to RunBeats
+// beats of columns, and it is kept in eight one-port RAM banks. The word of a slot (its LANES/4
+// columns of one row) goes to the bank given by its column block, XORed with a skew of its row,
+// so the eight slots of every access shape land in eight different banks and the words of one
+// beat of one row are read from all banks at one address. Once a block is complete, its rows
+// leave one after another, each as consecutive beats in column order, so that ev_wdma can write
+// the beats of one row of a block as one burst. A pass narrower than the deepest block gets
+// smaller blocks and more of them in the same RAM.
 
 module ev_xform_transpose #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
-    parameter int unsigned Buffers = 2,
+    parameter int unsigned RunBeats = 1,
+    // Cycles from a group's start to its registered write, for three layers
+    parameter int unsigned ResultAge = 16,
     parameter type row_beat_t = logic,
     parameter type group_t = logic,
     localparam int unsigned RowWidth = Cfg.lg_n_max,
     localparam int unsigned ColWidth = $clog2(Cfg.half_symbols),
+    localparam int unsigned BlockWidth = ColWidth - $clog2(Cfg.lanes / 4),
     localparam int unsigned SymWidth = Cfg.sym_width,
     localparam int unsigned AccessSyms = 2 * Cfg.lanes
 ) (
@@ -20,10 +26,11 @@ module ev_xform_transpose #(
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input ev_xform_pkg::shape_e                                         shape_i,
-    input logic                 [           RowWidth-1:0]               row_base_i,
-    input logic                 [           ColWidth-1:0]               col_count_i,
-    input logic                 [ev_pkg::AccessSlots-1:0][RowWidth-1:0] slot_row_i,
+    input ev_xform_pkg::shape_e                                           shape_i,
+    input logic                 [           RowWidth-1:0]                 row_base_i,
+    input logic                 [           ColWidth-1:0]                 col_count_i,
+    input logic                 [ev_pkg::AccessSlots-1:0][  RowWidth-1:0] slot_row_i,
+    input logic                 [ev_pkg::AccessSlots-1:0][BlockWidth-1:0] slot_block_i,
 
     input  logic reserve_i,
     output logic credit_o,
@@ -44,234 +51,342 @@ module ev_xform_transpose #(
 
   import ev_xform_pkg::*;
 
+  localparam int unsigned Banks = Slots;
   localparam int unsigned SlotCols = Cfg.lanes / 4;
   localparam int unsigned ColBits = $clog2(SlotCols);
   localparam int unsigned BeatSyms = Cfg.axi_data_width / Cfg.sym_width;
+  localparam int unsigned BeatBits = $clog2(BeatSyms);
   localparam int unsigned Chunks = BeatSyms / SlotCols;
+  localparam int unsigned ReadChunks = (Chunks < Banks) ? Chunks : Banks;
+  localparam int unsigned Parts = (Chunks > Banks) ? Chunks / Banks : 1;
+  localparam int unsigned PartWidth = (Parts > 1) ? $clog2(Parts) : 1;
   localparam int unsigned WindowSyms = (BeatSyms > AccessSyms) ? BeatSyms : AccessSyms;
-  localparam int unsigned WindowBeats = WindowSyms / BeatSyms;
-  localparam int unsigned Lines = 8;
-  localparam int unsigned BufferWidth = $clog2(Buffers);
-  localparam int unsigned Maps = 4;
-  localparam int unsigned MaxBlockAccesses = 4 * BeatSyms / Cfg.lanes;
-  localparam int unsigned KWidth = (MaxBlockAccesses > 1) ? $clog2(MaxBlockAccesses) : 1;
-  localparam int unsigned CountWidth = $clog2(Buffers + 1);
+  localparam int unsigned BlockSyms =
+      (RunBeats * BeatSyms > WindowSyms) ? RunBeats * BeatSyms : WindowSyms;
+  localparam int unsigned BlockBeats = BlockSyms / BeatSyms;
+  localparam int unsigned BlockBlocks = BlockSyms / SlotCols;
+  localparam int unsigned BlockBlockWidth = $clog2(BlockBlocks);
+  localparam int unsigned BeatWidth = (BlockBeats > 1) ? $clog2(BlockBeats) : 1;
+  localparam int unsigned WordRowsMin = WindowSyms / AccessSyms;
+  localparam int unsigned WordRowsMax = BlockSyms / AccessSyms;
+  localparam int unsigned ShiftMin = $clog2(WordRowsMin);
+  localparam int unsigned ShiftMax = $clog2(WordRowsMax);
+  localparam int unsigned ShiftWidth = (ShiftMax > 0) ? $clog2(ShiftMax + 1) : 1;
+  localparam int unsigned MaxBuffers = 4;
+  localparam int unsigned WordWidth = SlotCols * SymWidth;
+  localparam int unsigned BufferWidth = $clog2(MaxBuffers);
+  localparam int unsigned CountWidth = $clog2(MaxBuffers + 1);
+  localparam int unsigned BeatIndexWidth = ColWidth - BeatBits + 1;
+
+  // A line holds its FIFO entry for three cycles from its read to its pop. Two entries cover two
+  // lines per three cycles, which is more than an access brings unless one access fills two
+  // beats (32 lanes at m = 16), where the reads must keep up with every free cycle.
+  localparam int unsigned OutDepth = (Chunks < Banks) ? 3 : 2;
+  localparam int unsigned OccupiedWidth = $clog2(OutDepth + 1);
+
+  // Blocks a three-layer pass needs so that it never waits for a buffer, for blocks of 2^shift
+  // word rows per row. A buffer is free again a result age after the last access of its block
+  // started, plus its reads, at about two reads per three cycles because the writes come first.
+  function automatic int unsigned blocks_needed(int unsigned shift);
+    int unsigned fill_cycles;
+    int unsigned reads;
+    int unsigned read_cycles;
+    fill_cycles = 3 * Slots * (1 << shift);
+    reads = Slots * (1 << shift) * Banks / ReadChunks;
+    read_cycles = (3 * reads + 1) / 2;
+    return 1 + (ResultAge + 2 + read_cycles + fill_cycles - 1) / fill_cycles;
+  endfunction
+
+  // Words per bank: enough for the blocks that each block size needs, and at least two of the
+  // deepest
+  function automatic int unsigned words_needed();
+    int unsigned words;
+    words = 2 * Slots * WordRowsMax;
+    for (int unsigned shift = ShiftMin; shift <= ShiftMax; shift++) begin
+      int unsigned blocks;
+      blocks = blocks_needed(shift);
+      if (blocks > MaxBuffers) blocks = MaxBuffers;
+      if (blocks * Slots * (1 << shift) > words) words = blocks * Slots * (1 << shift);
+    end
+    return words;
+  endfunction
+
+  localparam int unsigned Words = words_needed();
+  localparam int unsigned AddrWidth = $clog2(Words);
 
   typedef logic [SymWidth-1:0] sym_t;
+  typedef logic [WordWidth-1:0] word_t;
   typedef logic [RowWidth-1:0] row_t;
   typedef logic [ColWidth-1:0] col_t;
-  typedef logic [KWidth-1:0] k_t;
+  typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [BufferWidth-1:0] buffer_t;
+  typedef logic [BeatWidth-1:0] beat_t;
+  typedef logic [BeatIndexWidth-1:0] beat_index_t;
 
-  // Slot-to-line maps: the three-layer and two-layer shapes share one (8 rows, one block)
-  localparam int unsigned MapSingle = 0;
-  localparam int unsigned MapTwoZero = 1;
-  localparam int unsigned MapOne = 2;
-  localparam int unsigned MapCopy = 3;
-
-  function automatic int unsigned rows_of(int unsigned map);
-    case (map)
-      MapSingle: return 8;
-      MapTwoZero: return 4;
-      MapOne: return 2;
-      default: return 1;
-    endcase
+  // Row skew: row bit 0 flips all three bank bits, so that the one-layer shape, whose slots
+  // span two of the three column block bits, still gives its second row four other banks
+  function automatic logic [2:0] skew(logic [2:0] row);
+    return {row[0] ^ row[2], row[0] ^ row[1], row[0]};
   endfunction
 
-  function automatic int unsigned block_accesses(int unsigned map);
-    return rows_of(map) * ((map == MapSingle) ? BeatSyms : WindowSyms) / AccessSyms;
+  // Blocks of 2^shift word rows per row that fit in the RAM
+  function automatic logic [CountWidth-1:0] blocks_of(logic [ShiftWidth-1:0] shift);
+    int unsigned blocks;
+    blocks = 2;
+    for (int depth = ShiftMin; depth <= ShiftMax; depth++) begin
+      if (shift == ShiftWidth'(depth)) blocks = Words / (Slots << depth);
+    end
+    return CountWidth'((blocks > MaxBuffers) ? MaxBuffers : blocks);
   endfunction
 
-  // Column block of access k, slot q inside the window
-  function automatic int unsigned window_block(int unsigned map, int unsigned k, int unsigned slot);
-    case (map)
-      MapSingle: return k;
-      MapTwoZero: return (k & 3) | ((k >> 2) << 3) | (slot & 4);
-      MapOne: return (k & 1) | ((k >> 1) << 3) | (slot & 6);
-      default: return (k << 3) | slot;
-    endcase
-  endfunction
+  // Block depth of the pass: the word rows of one row of its columns, at most the deepest block.
+  // It follows the pass register, which is stable long before the pass's first write.
+  logic [ShiftWidth-1:0] pass_shift;
+  logic [ShiftWidth-1:0] shift_q;
+  logic [CountWidth-1:0] blocks_q;
 
-  // Source of chunk c of line l: valid bit, access k and slot, found at elaboration
-  localparam int unsigned SourceWidth = 1 + KWidth + 3;
-
-  typedef logic [SourceWidth-1:0] source_t;
-  typedef source_t [Maps-1:0][Lines-1:0][Chunks-1:0] source_table_t;
-
-  function automatic source_table_t source_table();
-    source_table_t sources;
-    for (int unsigned map = 0; map < Maps; map++) begin
-      for (int unsigned line = 0; line < Lines; line++) begin
-        for (int unsigned chunk = 0; chunk < Chunks; chunk++) sources[map][line][chunk] = '0;
+  always_comb begin
+    pass_shift = ShiftWidth'(ShiftMin);
+    for (int depth = 0; depth < 16; depth++) begin
+      if (depth >= int'(ShiftMin) && depth < int'(ShiftMax) &&
+          32'(col_count_i) > (AccessSyms << depth)) begin
+        pass_shift = ShiftWidth'(depth + 1);
       end
     end
-    for (int unsigned map = 0; map < Maps; map++) begin
-      for (int unsigned k = 0; k < block_accesses(map); k++) begin
-        for (int unsigned slot = 0; slot < Slots; slot++) begin
-          int unsigned block;
-          int unsigned line;
-          block = window_block(map, k, slot);
-          line = (slot & (rows_of(map) - 1)) + rows_of(map) * (block / Chunks);
-          sources[map][line][block%Chunks] = {1'b1, k_t'(k), 3'(slot)};
-        end
-      end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_q  <= ShiftWidth'(ShiftMax);
+      blocks_q <= CountWidth'(2);
+    end else begin
+      shift_q  <= pass_shift;
+      blocks_q <= blocks_of(pass_shift);
     end
-    return sources;
+  end
+
+  function automatic addr_t address_of(buffer_t buffer, logic [2:0] row, addr_t word_row);
+    return (addr_t'({buffer, row}) << shift_q) | word_row;
   endfunction
 
-  localparam source_table_t Sources = source_table();
-
-  function automatic int unsigned lines_of(int unsigned map);
-    return (map == MapSingle) ? 8 : rows_of(map) * WindowBeats;
-  endfunction
-
-  // Map of the pass
-  logic [1:0] map;
+  // Rows of the pass's row set, as a mask of the row index
+  logic [2:0] row_mask;
 
   always_comb begin
     case (shape_i)
-      ShapeThree, ShapeTwo: map = 2'(MapSingle);
-      ShapeTwoZero: map = 2'(MapTwoZero);
-      ShapeOne: map = 2'(MapOne);
-      default: map = 2'(MapCopy);
+      ShapeThree, ShapeTwo: row_mask = 3'd7;
+      ShapeTwoZero: row_mask = 3'd3;
+      ShapeOne: row_mask = 3'd1;
+      default: row_mask = 3'd0;
     endcase
   end
 
-  // Block buffers
-  sym_t [Buffers-1:0][Lines-1:0][BeatSyms-1:0] store_q;
-  row_t row_q[Buffers];
-  col_t window_q[Buffers];  // first column of the block
-  logic [Buffers-1:0] full_q;
-  logic [BufferWidth-1:0] write_buffer_q;
-  logic [BufferWidth-1:0] read_buffer_q;
+  // Block state
+  row_t row_q[MaxBuffers];
+  col_t window_q[MaxBuffers];  // first column of the block
+  beat_t last_beat_q[MaxBuffers];  // beats of each row, minus one
+  logic [MaxBuffers-1:0] full_q;
+  buffer_t write_buffer_q;
+  buffer_t read_buffer_q;
   logic [CountWidth-1:0] reserved_q;
 
-  // Scatter
-  logic [Lines-1:0][Chunks-1:0] chunk_enable;
-  sym_t [Lines-1:0][Chunks-1:0][SlotCols-1:0] chunk_data;
+  // Beats of the pass and of a block starting at the group's column
+  beat_index_t pass_beats;
+  beat_index_t window_beat;
+  beat_index_t beats_left;
+  beat_t block_last_beat;
 
   always_comb begin
-    for (int unsigned line = 0; line < Lines; line++) begin
-      for (int unsigned chunk = 0; chunk < Chunks; chunk++) begin
-        chunk_enable[line][chunk] = 1'b0;
-        chunk_data[line][chunk]   = '0;
-        for (int unsigned m = 0; m < Maps; m++) begin
-          source_t source;
-          source = Sources[m][line][chunk];
-          if (source[SourceWidth-1] && map == 2'(m) && group_i.k == source[KWidth+2:3]) begin
-            chunk_enable[line][chunk] = 1'b1;
-            for (int unsigned offset = 0; offset < SlotCols; offset++) begin
-              chunk_data[line][chunk][offset] = data_i[int'(source[2:0])*SlotCols+offset];
-            end
-          end
+    pass_beats = beat_index_t'((BeatIndexWidth + BeatBits)'(col_count_i) +
+                               (BeatIndexWidth + BeatBits)'(BeatSyms - 1) >> BeatBits);
+    window_beat = beat_index_t'((col_t'(group_i.block) << ColBits) >> BeatBits);
+    beats_left = pass_beats - window_beat;
+    block_last_beat = (beats_left > beat_index_t'(BlockBeats)) ? beat_t'(BlockBeats - 1) :
+        beat_t'(beats_left - beat_index_t'(1));
+  end
+
+  // Bank of each slot and the slot that each bank takes
+  logic [Slots-1:0][2:0] slot_bank;
+  addr_t [Slots-1:0] slot_addr;
+  logic [Banks-1:0][Slots-1:0] bank_slot;
+  logic [Banks-1:0] bank_write;
+  word_t [Banks-1:0] bank_wdata;
+  addr_t [Banks-1:0] bank_waddr;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      logic [2:0] row;
+      logic [BlockBlockWidth-1:0] block;
+      row = 3'(slot) & row_mask;
+      block = BlockBlockWidth'(group_i.block | slot_block_i[slot]);
+      slot_bank[slot] = block[2:0] ^ skew(row);
+      slot_addr[slot] = address_of(write_buffer_q, row, addr_t'(32'(block) >> 3));
+    end
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      bank_wdata[bank] = '0;
+      bank_waddr[bank] = '0;
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        bank_slot[bank][slot] = (slot_bank[slot] == 3'(bank));
+        if (bank_slot[bank][slot]) begin
+          bank_wdata[bank] = bank_wdata[bank] | word_t'(data_i[slot*SlotCols+:SlotCols]);
+          bank_waddr[bank] = bank_waddr[bank] | slot_addr[slot];
         end
       end
+      bank_write[bank] = write_i && (bank_slot[bank] != '0);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (write_i) begin
-      // Every index is a loop constant, so the store needs no shifter over its width
-      for (int unsigned buffer = 0; buffer < Buffers; buffer++) begin
-        for (int unsigned line = 0; line < Lines; line++) begin
-          for (int unsigned chunk = 0; chunk < Chunks; chunk++) begin
-            if (write_buffer_q == BufferWidth'(buffer) && chunk_enable[line][chunk]) begin
-              for (int unsigned offset = 0; offset < SlotCols; offset++) begin
-                store_q[buffer][line][chunk*SlotCols+offset] <= chunk_data[line][chunk][offset];
-              end
-            end
-          end
-        end
-      end
-      if (group_i.k == '0) begin
-        row_q[write_buffer_q] <= group_i.row;
-        window_q[write_buffer_q] <= col_t'(group_i.block) << ColBits;
-      end
+    if (write_i && group_i.k == '0) begin
+      row_q[write_buffer_q] <= group_i.row;
+      window_q[write_buffer_q] <= col_t'(group_i.block) << ColBits;
+      last_beat_q[write_buffer_q] <= block_last_beat;
     end
   end
 
-  // Line walk. A line covers one beat, so comparing beat numbers with the pass's column
-  // count (whole beats, then the tail) decides whether it is sent and which symbols count.
-  localparam int unsigned BeatBits = $clog2(BeatSyms);
-  localparam int unsigned BeatIndexWidth = ColWidth - BeatBits + 1;
-
-  typedef logic [BeatIndexWidth-1:0] beat_index_t;
-
-  logic [2:0] line_q;
-  logic [2:0] last_line;
-  logic [1:0] row_bits;
-  logic emit;
+  // Line walk: the rows of the read buffer in order, the beats of each row in column order
+  // and, where a beat spans more words than there are banks, its parts
+  logic [2:0] line_row_q;
+  beat_t line_beat_q;
+  logic [PartWidth-1:0] part_q;
+  logic [OccupiedWidth-1:0] occupied_q;
+  logic pop;
+  logic issue;
+  logic part_last;
+  logic beat_last;
+  logic row_last;
   logic release_buffer;
-  beat_index_t line_beat;
-  beat_index_t whole_beats;
-  logic [BeatBits-1:0] tail_syms;
-  logic [BeatSyms-1:0] tail_enable;
-  logic full_beat;
-  logic tail_beat;
-  logic in_range;
-  row_t line_row;
+  int unsigned first_chunk;
+  logic [2:0] read_pos;
+  addr_t read_addr;
+  logic [Banks-1:0] bank_read;
+
+  assign pop = beat_valid_o && beat_ready_i;
+  assign issue = full_q[read_buffer_q] && !write_i &&
+      (part_q != '0 || occupied_q < OccupiedWidth'(OutDepth));
+  assign part_last = (part_q == PartWidth'(Parts - 1));
+  assign beat_last = (line_beat_q == last_beat_q[read_buffer_q]);
+  assign row_last = (line_row_q == row_mask);
+  assign release_buffer = issue && part_last && beat_last && row_last;
 
   always_comb begin
-    case (map)
-      2'(MapSingle): begin
-        last_line = 3'(lines_of(MapSingle) - 1);
-        row_bits  = 2'd3;
-      end
-      2'(MapTwoZero): begin
-        last_line = 3'(lines_of(MapTwoZero) - 1);
-        row_bits  = 2'd2;
-      end
-      2'(MapOne): begin
-        last_line = 3'(lines_of(MapOne) - 1);
-        row_bits  = 2'd1;
-      end
-      default: begin
-        last_line = 3'(lines_of(MapCopy) - 1);
-        row_bits  = 2'd0;
-      end
-    endcase
-
-    // The window is aligned to its width, so the line's beat needs an OR and no adder
-    line_beat = beat_index_t'(window_q[read_buffer_q] >> BeatBits) | (beat_index_t'(line_q) >> row_bits);
-    whole_beats = beat_index_t'(col_count_i >> BeatBits);
-    tail_syms = col_count_i[BeatBits-1:0];
-    for (int unsigned symbol = 0; symbol < BeatSyms; symbol++) begin
-      tail_enable[symbol] = BeatBits'(symbol) < tail_syms;
+    first_chunk = int'(line_beat_q) * Chunks + int'(part_q) * ReadChunks;
+    read_pos = 3'(first_chunk % Banks);
+    read_addr = address_of(read_buffer_q, line_row_q, addr_t'(first_chunk / Banks));
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      bank_read[bank] = issue &&
+          (ReadChunks == Banks || (((3'(bank) ^ skew(line_row_q)) - read_pos) < 3'(ReadChunks)));
     end
-    full_beat = line_beat < whole_beats;
-    tail_beat = (line_beat == whole_beats) && (tail_syms != '0);
-    in_range  = full_beat || tail_beat;
-    line_row  = row_base_i | row_q[read_buffer_q] | slot_row_i[line_q&((3'd1<<row_bits)-3'd1)];
   end
 
-  assign emit = full_q[read_buffer_q] && (!beat_valid_o || beat_ready_i);
-  assign release_buffer = emit && (line_q == last_line);
+  // Banks
+  word_t [Banks-1:0] bank_rdata;
 
-  // Beat register
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    ev_ram_1p #(
+        .Words(Words),
+        .Width(WordWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (bank_write[bank] || bank_read[bank]),
+        .we_i   (bank_write[bank]),
+        .addr_i (bank_write[bank] ? bank_waddr[bank] : read_addr),
+        .wdata_i(bank_wdata[bank]),
+        .rdata_o(bank_rdata[bank])
+    );
+  end
+
+  // Beat of the line being read: row, column and the symbols of a tail beat
+  logic [BeatBits-1:0] tail_syms;
+  beat_index_t line_index;
+  row_beat_t line_beat;
+
+  always_comb begin
+    tail_syms = col_count_i[BeatBits-1:0];
+    line_index = beat_index_t'(window_q[read_buffer_q] >> BeatBits) | beat_index_t'(line_beat_q);
+    line_beat = '0;
+    line_beat.row = row_base_i | row_q[read_buffer_q] | slot_row_i[line_row_q];
+    line_beat.col = col_t'(line_index) << BeatBits;
+    for (int unsigned symbol = 0; symbol < BeatSyms; symbol++) begin
+      line_beat.sym_en[symbol] = (line_index != pass_beats - beat_index_t'(1)) ||
+          (tail_syms == '0) || (BeatBits'(symbol) < tail_syms);
+    end
+  end
+
+  // Read data stage: the words come back in skewed bank order and are put in column order
+  logic data_valid_q;
+  logic data_last_q;
+  // The part index is only read where a beat takes several reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PartWidth-1:0] data_part_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0] data_row_q;
+  logic [2:0] data_pos_q;
+  row_beat_t data_beat_q;
+  word_t [ReadChunks-1:0] data_words;
+  logic [Chunks-1:0][WordWidth-1:0] beat_words;
+  row_beat_t out_beat;
+  logic out_ready;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_valid_o <= 1'b0;
-    end else if (emit) begin
-      beat_valid_o <= in_range;
-    end else if (beat_ready_i) begin
-      beat_valid_o <= 1'b0;
+      data_valid_q <= 1'b0;
+      data_last_q  <= 1'b0;
+    end else begin
+      data_valid_q <= issue;
+      data_last_q  <= issue && part_last;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (emit && in_range) begin
-      beat_o <= '0;
-      beat_o.row <= line_row;
-      beat_o.col <= col_t'(line_beat) << BeatBits;
-      beat_o.sym_en <= full_beat ? '1 : tail_enable;
-      for (int unsigned symbol = 0; symbol < BeatSyms; symbol++) begin
-        beat_o.data[symbol] <= store_q[read_buffer_q][line_q][symbol];
-      end
+    if (issue) begin
+      data_part_q <= part_q;
+      data_row_q  <= line_row_q;
+      data_pos_q  <= read_pos;
+      if (part_q == '0) data_beat_q <= line_beat;
     end
   end
 
+  always_comb begin
+    for (int unsigned chunk = 0; chunk < ReadChunks; chunk++) begin
+      data_words[chunk] = bank_rdata[(data_pos_q+3'(chunk))^skew(data_row_q)];
+    end
+  end
+
+  if (Parts > 1) begin : g_parts
+    word_t [Parts-2:0][ReadChunks-1:0] gather_q;
+
+    always_ff @(posedge clk_i) begin
+      if (data_valid_q && !data_last_q) gather_q[data_part_q] <= data_words;
+    end
+
+    assign beat_words = {data_words, gather_q};
+  end else begin : g_one_part
+    assign beat_words = data_words;
+  end
+
+  always_comb begin
+    out_beat = data_beat_q;
+    out_beat.data = beat_words;
+  end
+
+  ev_fifo #(
+      .Depth (OutDepth),
+      .data_t(row_beat_t)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (data_valid_q && data_last_q),
+      .in_ready_o (out_ready),
+      .in_data_i  (out_beat),
+      .out_valid_o(beat_valid_o),
+      .out_ready_i(beat_ready_i),
+      .out_data_o (beat_o)
+  );
+
   // Buffer state
-  function automatic logic [BufferWidth-1:0] next_buffer(logic [BufferWidth-1:0] buffer);
-    return (buffer == BufferWidth'(Buffers - 1)) ? '0 : buffer + BufferWidth'(1);
+  function automatic buffer_t next_buffer(buffer_t buffer);
+    return (CountWidth'(buffer) == blocks_q - CountWidth'(1)) ? '0 : buffer + buffer_t'(1);
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -280,26 +395,45 @@ module ev_xform_transpose #(
       write_buffer_q <= '0;
       read_buffer_q <= '0;
       reserved_q <= '0;
-      line_q <= '0;
+      line_row_q <= '0;
+      line_beat_q <= '0;
+      part_q <= '0;
+      occupied_q <= '0;
     end else begin
+      // With no block reserved the ring is empty, so a pass with another block depth starts
+      // both pointers from buffer 0
+      if (reserved_q == '0) begin
+        write_buffer_q <= '0;
+        read_buffer_q  <= '0;
+      end
       if (write_i && group_i.block_last) begin
         full_q[write_buffer_q] <= 1'b1;
         write_buffer_q <= next_buffer(write_buffer_q);
       end
-      if (emit) line_q <= release_buffer ? 3'd0 : line_q + 3'd1;
+      if (issue) begin
+        part_q <= part_last ? '0 : part_q + PartWidth'(1);
+        if (part_last) begin
+          line_beat_q <= beat_last ? '0 : line_beat_q + beat_t'(1);
+          if (beat_last) line_row_q <= row_last ? 3'd0 : line_row_q + 3'd1;
+        end
+      end
       if (release_buffer) begin
         full_q[read_buffer_q] <= 1'b0;
         read_buffer_q <= next_buffer(read_buffer_q);
       end
       reserved_q <= reserved_q + CountWidth'(reserve_i) - CountWidth'(release_buffer);
+      occupied_q <= occupied_q + OccupiedWidth'(issue && part_q == '0) - OccupiedWidth'(pop);
     end
   end
 
-  assign credit_o = (reserved_q < CountWidth'(Buffers));
-  assign idle_o   = (reserved_q == '0) && !beat_valid_o;
+  assign credit_o = (reserved_q < blocks_q);
+  assign idle_o   = (reserved_q == '0) && (occupied_q == '0);
 
-  if (Buffers < 2) begin : g_buffers_check
-    $error("ev_xform_transpose needs at least two block buffers");
+  if (Words < 2 * Slots * WordRowsMax) begin : g_words_check
+    $error("ev_xform_transpose needs room for two of the deepest blocks");
+  end
+  if (RunBeats < 1 || (RunBeats & (RunBeats - 1)) != 0) begin : g_run_check
+    $error("ev_xform_transpose: RunBeats must be a power of two");
   end
 
   // Assertions
@@ -312,6 +446,14 @@ module ev_xform_transpose #(
   else $error("ev_xform_transpose: block written without a reservation");
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_buffer |-> reserved_q != '0)
   else $error("ev_xform_transpose: buffer released twice");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> bank_write == '1)
+  else $error("ev_xform_transpose: two slots of an access in one bank");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid_q && data_last_q |-> out_ready)
+  else $error("ev_xform_transpose: beat FIFO overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> occupied_q != '0)
+  else $error("ev_xform_transpose: beat sent that no read counted");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reserved_q <= blocks_q)
+  else $error("ev_xform_transpose: more blocks reserved than fit at the pass's depth");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(
       beat_o

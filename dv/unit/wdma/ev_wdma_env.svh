@@ -89,6 +89,7 @@ class ev_wdma_env;
   int unsigned spad_ready_percent = 80;
   int unsigned ptr_ready_percent = 80;
   longint unsigned beats_sent;
+  longint unsigned lookups;
 
   // Background completion writes
   bit cpl_enable;
@@ -505,6 +506,7 @@ class ev_wdma_env;
       #(SampleDelay - DriveDelay);
       answer = vif.rst_ni && vif.ptr_req_valid && vif.ptr_req_ready;
       if (answer) begin
+        lookups++;
         index = vif.ptr_req.list_index;
         if (index >= job.n) ev_tb_log::error(name, $sformatf("lookup of list index %0d", index));
       end

@@ -308,6 +308,8 @@ class ev_wdma_tests;
     ev_dma_job job = env.make_job(128, 6, 4096, 0);
     longint unsigned first_cycle;
     longint unsigned beats_before;
+    longint unsigned lookups_before;
+    int unsigned group_beats;
     real rate;
     env.mem.set_far();
     env.mem.set_backpressure(100);
@@ -315,6 +317,7 @@ class ev_wdma_tests;
     env.start_job(job);
     env.mem.peak_writes = 0;
     beats_before = env.beats_sent;
+    lookups_before = env.lookups;
     first_cycle = env.ctrl.cycle;
     env.send_write(
         env.rows_cmd(
@@ -326,6 +329,19 @@ class ev_wdma_tests;
              real'(env.bytes_seen.aw_beats) / real'(env.bytes_seen.aw_count));
     if (XformRunBeats > 1 && env.bytes_seen.aw_beats < 2 * env.bytes_seen.aw_count) begin
       ev_tb_log::error(name, "groups of beats did not become longer bursts");
+    end
+    // One pointer lookup per group of beats of a row
+    group_beats = (1024 + EvBeatSyms - 1) / EvBeatSyms;
+    if (XformRunBeats < group_beats) group_beats = XformRunBeats;
+    $display("RATE pointer lookups: %0d for %0d row beats", env.lookups - lookups_before,
+             env.beats_sent - beats_before);
+    if ((env.lookups - lookups_before) * group_beats != env.beats_sent - beats_before) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%0d pointer lookups for %0d row beats in groups of %0d",
+                       env.lookups - lookups_before,
+                       env.beats_sent - beats_before,
+                       group_beats
+                       ));
     end
     // Lone beats are bounded by the IDs, so every ID must be in use. Groups of beats
     // are bounded by the one lookup per beat instead, which leaves IDs free.

@@ -5,13 +5,15 @@ WDMA_TB_SRC = dv/unit/rdma/ev_dma_tb_pkg.sv dv/tb/ev_tb_ctrl_if.sv dv/tb/ev_axi_
 	dv/unit/wdma/ev_wdma_unit_if.sv dv/unit/wdma/ev_wdma_tb_env_pkg.sv dv/unit/wdma/tb_ev_wdma.sv
 WDMA_DEPS = rtl/wdma/ev_wdma.f $(WDMA_RTL) $(WDMA_TB_SRC) $(wildcard dv/unit/wdma/*.svh) \
 	dv/unit/rdma/ev_dma_job.svh dv/tb/ev_axi_mem.svh dv/tb/ev_tb_log.svh rtl/pkg/ev_typedef.svh
-WDMA_BUILDS = m16 m8 layout runs
+WDMA_BUILDS = m16 m8 layout runs runs64
 WDMA_TESTS = rows sources pages errors stop reset rate decode
 WDMA_TIMEOUT = 120
 
 # DMA_DEFINE_<build> comes from the ev_rdma fragment. The runs build is m16 with ev_xform
 # beats in groups of eight per row, as a write-out pass with a deep block buffer sends them.
 DMA_DEFINE_runs = +define+EV_TB_XFORM_RUN_BEATS=8
+# Runs of 64 beats, a whole 4 KiB at m = 16, so a run of an unaligned shard crosses a page
+DMA_DEFINE_runs64 = +define+EV_TB_XFORM_RUN_BEATS=64
 WDMA_RUNS = $(foreach b,$(WDMA_BUILDS),$(addprefix wdma-unit-$(b)-,$(WDMA_TESTS)))
 
 .PHONY: wdma-unit lint-wdma $(WDMA_RUNS) $(addprefix lint-wdma-,$(WDMA_BUILDS))

@@ -6,6 +6,7 @@ module ev_xform_lint_top #(
     parameter int unsigned SymWidth = 16,
     parameter int unsigned Lanes = 16,
     parameter int unsigned LgNMax = 12,
+    parameter int unsigned RunBeats = 1,
     localparam int unsigned HalfSymbols = ((2 * Lanes) << LgNMax) > 131072 ? ((2 * Lanes) << LgNMax) : 131072,
     localparam ev_pkg::ev_cfg_t Cfg = '{
         sym_width: SymWidth,
@@ -70,6 +71,7 @@ module ev_xform_lint_top #(
 
   ev_xform #(
       .Cfg(Cfg),
+      .XformRunBeats(RunBeats),
       .arr_req_t(arr_req_t),
       .arr_rsp_t(arr_rsp_t),
       .row_beat_t(row_beat_t),

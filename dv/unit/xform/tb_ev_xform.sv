@@ -10,7 +10,8 @@ module tb_ev_xform #(
     parameter int unsigned WriteLatency = ev_pkg::SpadWriteLatency,
     parameter int unsigned TwidLatency = ev_pkg::TwidLatency,
     parameter int unsigned ScaleLatency = ev_pkg::TwidLatency,
-    parameter int unsigned FixLatency = 0  // 3 puts ev_fix on the scratchpad request path
+    parameter int unsigned FixLatency = 0,  // 3 puts ev_fix on the scratchpad request path
+    parameter int unsigned RunBeats = 1  // XformRunBeats: beats of one row sent back to back
 );
 
   import ev_model_pkg::*;
@@ -82,6 +83,7 @@ module tb_ev_xform #(
       .BufWriteLatency(WriteLatency),
       .TwidLatency(TwidLatency),
       .ScaleLatency(ScaleLatency),
+      .XformRunBeats(RunBeats),
       .arr_req_t(arr_req_t),
       .arr_rsp_t(arr_rsp_t),
       .row_beat_t(row_beat_t),
@@ -424,8 +426,8 @@ xf_env env;
     rst_n = 1'b1;
 
     $display(
-        "tb_ev_xform: m=%0d lanes=%0d lg_n_max=%0d read latency %0d, twiddle latency %0d, fix latency %0d, test %s",
-        SymWidth, Lanes, LgNMax, ReadLatency, TwidLatency, FixLatency, test_name);
+        "tb_ev_xform: m=%0d lanes=%0d lg_n_max=%0d read latency %0d, twiddle latency %0d, fix latency %0d, run beats %0d, test %s",
+        SymWidth, Lanes, LgNMax, ReadLatency, TwidLatency, FixLatency, RunBeats, test_name);
     case (test_name)
       "smoke":  tests.smoke();
       "sizes":  tests.sizes();
@@ -434,6 +436,7 @@ xf_env env;
       "reset":  tests.reset_in_pass(4);
       "perf":   tests.perf();
       "accum":  tests.scale_accum();
+      "runs":   tests.runs();
       default:  env.error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -93,6 +93,12 @@ class xf_env;
   ev_sym_t last_beats[longint];  // data of the last write-stream pass
   bit ignore_beats;  // beats of a pass that a reset interrupts are not checked
   bit present_now;  // next pass goes out in the current cycle, with no gap
+  // Run order: the beats of one group of RunBeats beats of a row come back to back
+  bit run_open;
+  int run_row;
+  int run_next_col;
+  int runs_seen;  // groups of more than one beat
+  int longest_run;
   pass_t current_pass;
 
   int errors;
@@ -120,6 +126,9 @@ class xf_env;
     beats_expected = 0;
     beats_received = 0;
     ignore_beats = 1'b0;
+    run_open = 1'b0;
+    runs_seen = 0;
+    longest_run = 0;
   endfunction
 
   function void error(string what);
@@ -300,6 +309,7 @@ class xf_env;
     if (current_pass.dst != ev_pkg::XfDstWrite)
       error($sformatf("beat row %0d col %0d without a write-stream pass", row, col));
     if (col % BeatSyms != 0) error($sformatf("beat column %0d not beat aligned", col));
+    check_run(row, col);
     for (int s = 0; s < BeatSyms; s++) begin
       longint key;
       bit want;
@@ -327,9 +337,46 @@ class xf_env;
     end
   endfunction
 
+  // Beat b of a row belongs to group b / RunBeats. A group starts with its first beat and its
+  // other beats follow one after another in column order.
+  function void check_run(int row, int col);
+    int beat_index;
+    int row_beats;
+    int group_beats;
+    beat_index = col / BeatSyms;
+    row_beats  = (int'(current_pass.col_count) + BeatSyms - 1) / BeatSyms;
+    if (run_open) begin
+      if (row != run_row || col != run_next_col) begin
+        error($sformatf(
+              "beat row %0d col %0d breaks the run of row %0d, expected col %0d",
+              row,
+              col,
+              run_row,
+              run_next_col
+              ));
+      end
+    end else if (beat_index % RunBeats != 0) begin
+      error($sformatf("beat row %0d col %0d starts a run in the middle of its group", row, col));
+    end
+    run_open = (beat_index % RunBeats != RunBeats - 1) && (beat_index + 1 < row_beats);
+    run_row = row;
+    run_next_col = col + BeatSyms;
+    group_beats = min_beats(RunBeats, row_beats - (beat_index / RunBeats) * RunBeats);
+    if (beat_index % RunBeats == 0 && group_beats > 1) begin
+      runs_seen++;
+      if (group_beats > longest_run) longest_run = group_beats;
+    end
+  endfunction
+
+  static function int min_beats(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
   function void check_beats(string label);
     int missing;
-    missing = 0;
+    if (run_open) error($sformatf("%s: run of row %0d left open", label, run_row));
+    run_open = 1'b0;
+    missing  = 0;
     foreach (beat_expect[key]) if (!beat_seen.exists(key)) missing++;
     if (missing > 0) error($sformatf("%s: %0d beat symbols never sent", label, missing));
     if (beats_received != beats_expected) begin

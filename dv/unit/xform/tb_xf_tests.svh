@@ -469,6 +469,7 @@ class xf_tests;
       env.beat_seen.delete();
       env.beats_received = 0;
       env.beats_expected = 0;
+      env.run_open = 1'b0;
       // Responses still in flight in the models must be ignored, and the shadow
       // follows the memories, which hold part of the interrupted pass
       env.resync_shadow();
@@ -489,6 +490,67 @@ class xf_tests;
       env.present_now = 1'b1;
       rst_n = 1'b1;
       run(job);
+    end
+  endtask
+
+  // Write-out runs: every shape that a write-out pass can have, at column counts around one
+  // beat, one run and a few runs, with and without backpressure. The env checks the data and
+  // that the beats of each group of a row come back to back in column order.
+  task automatic runs();
+    xf_layer_span_t spans[$];
+    int sizes[$];
+    int col_counts[$];
+    int ready[4] = '{100, 70, 25, 5};
+    int lg_max;
+    spans = '{'{0, 3}, '{3, 3}, '{1, 2}, '{0, 2}, '{0, 1}, '{0, 0}};
+    sizes = '{3, 6, 3, 2, 1, 0};
+    col_counts = '{
+        1,
+        BeatSyms - 1,
+        BeatSyms,
+        BeatSyms + 1,
+        2 * Lanes + 3,
+        max_int(1, RunBeats - 1) * BeatSyms,
+        RunBeats * BeatSyms,
+        RunBeats * BeatSyms + 5,
+        2 * RunBeats * BeatSyms + BeatSyms,
+        3 * RunBeats * BeatSyms + BeatSyms / 2
+    };
+    foreach (spans[shape]) begin
+      if (sizes[shape] > int'(LgNMax)) continue;
+      lg_max = min_int(15, LgHalf - sizes[shape]);
+      foreach (col_counts[index]) begin
+        xf_job job;
+        int lg_cols;
+        lg_cols = ColBits + 3;
+        while ((1 << lg_cols) < col_counts[index] && lg_cols < lg_max) lg_cols++;
+        if (col_counts[index] > (1 << lg_cols)) continue;
+        job = single(
+            spans[shape].num_layers == 0 ? ev_pkg::XfXor : ev_pkg::XfForward,
+            sizes[shape],
+            spans[shape],
+            ev_pkg::XfSrcSpad,
+            ev_pkg::XfDstWrite,
+            1'b0,
+            $sformatf(
+                "runs, layers %0d at %0d, %0d columns",
+                spans[shape].num_layers,
+                spans[shape].first_layer,
+                col_counts[index])
+        );
+        void'(place(job, col_counts[index]));
+        job.lg_cols = lg_cols;
+        job.row_base = $urandom_range(max_int(1, min_int(1 << LgNMax, Cfg.half_symbols >> lg_cols)
+                                              >> sizes[shape]) - 1) << sizes[shape];
+        job.col_count = col_counts[index];
+        job.ready_pct = ready[(shape+index)%4];
+        run(job);
+      end
+    end
+    $display("runs: %0d groups of more than one beat checked, the longest %0d beats",
+             env.runs_seen, env.longest_run);
+    if (RunBeats > 1 && env.longest_run != RunBeats) begin
+      env.error($sformatf("runs: longest run %0d beats, expected %0d", env.longest_run, RunBeats));
     end
   endtask
 
