@@ -677,11 +677,17 @@ and VERIFY writes no shard at all.
 
 VERIFY completes OK when every column is a codeword and MISMATCH otherwise. On a
 MISMATCH it reports the shards that it locates as suspects, and sets UNLOCATED when a
-failing column could not be explained. RECOVER rebuilds up to T erased shards exactly.
-REPAIR corrects e errors and f erasures whenever 2e + f <= T. Beyond that bound it
-either corrects the stripe or completes as FAILED, and it never writes a tile that
-failed its check. The solve limit in the descriptor is raised to floor((T - f)/2)
-when it is lower.
+failing column could not be explained. The columns are taken in order. A column that
+is not a codeword is first tested with the suspects found so far as erasures, and is
+solved for new suspects only when they do not explain it. With at most min(T, 256) / 2
+bad shards the suspects are exactly the bad shards. Beyond that they are those of the
+reference model, except where a solve would take the suspects past T. The engine
+counts that column as unlocated, while the model adds the new suspects.
+
+RECOVER rebuilds up to T erased shards exactly. REPAIR corrects e errors and f
+erasures whenever 2e + f <= T. Beyond that bound it either corrects the stripe or
+completes as FAILED, and it never writes a tile that failed its check. The solve
+limit in the descriptor is raised to floor((T - f)/2) when it is lower.
 
 RECOVER checks every column it rebuilds in the same way. A column whose kept shards
 are not consistent with any codeword (a shard is corrupt but not marked) fails the
@@ -693,8 +699,7 @@ tile is written as soon as it has passed, so a job that stops part way has writt
 the tiles before the one it stopped in. ``DATA_WRITTEN`` in the record says whether
 any shard write was issued.
 
-In this build ``JOBS`` reads 0x36: ENCODE, DELTA, RECOVER and REPAIR. A VERIFY
-descriptor completes as INVALID.
+In this build ``JOBS`` reads 0x3E: ENCODE, DELTA, VERIFY, RECOVER and REPAIR.
 
 Completion ring
 ---------------
@@ -749,7 +754,7 @@ Completion record
        if none.
    * - 0x0C
      - u8
-     - Key-equation solves used (REPAIR, VERIFY).
+     - Key-equation solves used (REPAIR, VERIFY). A VERIFY count stops at 255.
    * - 0x0D
      - u8
      - Flags: bit 0 DATA_WRITTEN, bit 1 UNLOCATED, bit 7 PHASE. Bits 6:2 are zero.
@@ -839,8 +844,9 @@ For RECOVER and REPAIR every shard in the bad set (marked erased, or located by
 REPAIR) has a code other than OK. When the job completes OK, a marked shard is ERASED
 and a located one LOCATED. After FAILED, READ_ERROR or WRITE_ERROR they are
 UNRECOVERED, even though tiles before the stop were written, because the shard is not
-whole. ENCODE and DELTA report only the shard of their first error. For example, a
-RECOVER of (16, 12) with shards 2 and 13 marked erased and a read error on shard 5
+whole. VERIFY writes LOCATED for every suspect and OK for the other shards, also
+after an error, because it changes no shard. ENCODE and DELTA report only the shard
+of their first error. For example, a RECOVER of (16, 12) with shards 2 and 13 marked erased and a read error on shard 5
 writes the array 0, 0, 5, 0, 0, 3, 0, 0, 0, 0, 0, 0, 0, 5, 0, 0.
 
 Ordering
@@ -950,9 +956,9 @@ tiles" are the tiles of columns that were written before the stop.
    * - Abort while a tile is computed
      - The passes running finish, nothing more is read or written, and the job
        completes ABORTED with the bad-shard count and solves as they stood, without
-       a status array. Earlier tiles stay written. A REPAIR solve that has started
-       runs to its end first, so the acknowledgement can come as late as the solve
-       takes (hundreds of thousands of cycles for T = 256 and many errors).
+       a status array. Earlier tiles stay written. A REPAIR or VERIFY solve in
+       progress is cut short after the pass that it has running, so the
+       acknowledgement comes about one pass later, not after the whole solve.
    * - Abort while a tile is written
      - Write bursts already started finish with their responses, the rest of the
        tile is not written, and the job completes ABORTED with DATA_WRITTEN set. The
@@ -965,6 +971,9 @@ tiles" are the tiles of columns that were written before the stop.
      - DATA_WRITTEN set. The parity of earlier tiles, and possibly part of the
        current one, is updated and the rest is not. The DELTA must not be submitted
        again, and the parity must be rebuilt with ENCODE.
+   * - SLVERR or DECERR on a shard read, VERIFY
+     - READ_ERROR with the shard's list index. The bad-shard count and the status
+       array's LOCATED shards are the suspects found before the error.
    * - RECOVER tile that fails its check
      - FAILED. Earlier tiles stay written. Status array: UNRECOVERED for every
        shard in B.

@@ -44,6 +44,7 @@ rtl/loc/ev_loc_store.sv
 rtl/loc/ev_loc_table.sv
 rtl/loc/ev_loc_inv.sv
 rtl/loc/ev_loc_xf.sv
+rtl/loc/ev_loc_ctrl.sv
 rtl/loc/ev_loc_form.sv
 rtl/loc/ev_loc_prod.sv
 rtl/loc/ev_loc_deriv.sv
@@ -66,8 +67,11 @@ rtl/seq/ev_seq_job.sv
 rtl/seq/ev_seq_load.sv
 rtl/seq/ev_seq_tile.sv
 rtl/seq/ev_seq_chunks.sv
+rtl/seq/ev_seq_dec_tile.sv
 rtl/seq/ev_seq_dec.sv
+rtl/seq/ev_seq_verify.sv
 rtl/seq/ev_seq_delta.sv
+rtl/seq/ev_seq_engine.sv
 rtl/seq/ev_seq_pass.sv
 rtl/seq/ev_seq_route.sv
 rtl/seq/ev_seq_coef.sv

@@ -12,8 +12,7 @@ lends them to ev_loc and ev_kes. When every read and write of the job has its
 response, ev_seq hands the job end back to ev_csr, which writes the completion
 record.
 
-This build carries ENCODE, DELTA, RECOVER and REPAIR. VERIFY is decoded and
-validated, and completes as INVALID without traffic (see Job types not yet built).
+This build carries all five job types: ENCODE, DELTA, VERIFY, RECOVER and REPAIR.
 
 Structure
 ---------
@@ -25,9 +24,12 @@ Structure
    * - Module
      - Contents
    * - ``ev_seq``
-     - Unit top. Connects the modules below, selects the runner of the job type,
-       and shares the load and write command ports between the job state machine,
-       the runner and the status stream.
+     - Unit top. Connects the modules below and shares the load and write command
+       ports between the job state machine, the runners and the status stream.
+   * - ``ev_seq_engine``
+     - The runners of the job types, and the selection of the running one's
+       loads, writes, transforms, ev_loc and ev_kes commands, column request and
+       ev_fix settings onto the shared ports.
    * - ``ev_seq_decode``
      - Descriptor validation and the derived job geometry (k, lg N, chunk count,
        tile width and count, last tile width), registered over two cycles.
@@ -42,8 +44,14 @@ Structure
        swaps the halves, asks for the chunk transforms and, at the end of each
        tile, for the parity transform and its write command.
    * - ``ev_seq_dec``
-     - Decode runner of RECOVER and REPAIR: tile loads, halves, the decode program
-       of each tile, the write-out of the rebuilt rows, and the REPAIR solves.
+     - Decode runner of RECOVER and REPAIR: tile loads, halves, the write-out of the
+       rebuilt rows, and the ev_loc commands.
+   * - ``ev_seq_dec_tile``
+     - Decode program of one tile and the REPAIR solves, with the chunk flags.
+   * - ``ev_seq_verify``
+     - VERIFY runner: tile loads and halves, the syndrome of each tile, the check
+       of every column against the suspects, and the solves of the columns that
+       they do not explain.
    * - ``ev_seq_chunks``
      - Chunk flags of a decode tile (holds a bad row, holds a live row) from two
        OR trees over the bad set.
@@ -139,20 +147,20 @@ tile width of the job type:
    * - DELTA
      - the smaller of P_e and ``half_symbols`` / 2^max(r + 1, 2), so that rows T
        and T + 1 of a half are free for the new and the old data
-   * - RECOVER, REPAIR
+   * - VERIFY, RECOVER, REPAIR
      - ``half_symbols`` / N, a whole tile of N rows fills a half
 
 An INVALID job end carries the tag, ring index, queue and status, error index
 0xFFFF and zero in every other field.
 
-Job types not yet built
-~~~~~~~~~~~~~~~~~~~~~~~
+Built job types
+~~~~~~~~~~~~~~~
 
 A descriptor whose opcode is not built completes as INVALID without reading the
 pointer list, as the host interface states for an opcode whose ``JOBS`` bit is
 clear. ev_seq exports the mask of built opcodes as the constant ``jobs_built_o``
-(bit i for opcode i), and ev_csr shows it in ``JOBS``. ENCODE, DELTA, RECOVER and
-REPAIR are set in it, VERIFY is not.
+(bit i for opcode i), and ev_csr shows it in ``JOBS``. Every opcode from 1 to 5 is set
+in this build.
 
 ENCODE
 ------
@@ -387,6 +395,87 @@ of erased shards after the pointer list. ev_loc fails a solve that would push |B
 past T. The ownership of the pass port moves to ev_kes from the KES command to its
 done and to ev_loc from each ev_loc command to its done.
 
+VERIFY
+------
+
+VERIFY reads every shard and writes none. It reports the shards that it locates as
+suspects, and ``ev_seq_verify`` visits the columns in the same order as the reference
+model's ``verify()``, so the suspects, the solves and UNLOCATED are the model's, also
+beyond the code's bound, with one exception given below the table.
+The suspects live in ev_rdma's bad set B, which starts empty. ev_loc's LocRoots marks
+them there as it does for REPAIR, so the status array, the record's bad-shard count,
+ev_fix's erasure count and ev_loc's LocBuild all see the same set.
+
+Tiles are the decode tiles (N rows by ``half_symbols`` / N columns) and are walked in
+stripe order, the next one loading while the current one is worked on. Each is loaded
+with one LoadRows for positions 0 to N - 1 and ``skip_bad`` clear, because a suspect is
+still read. ev_loc builds the locator of the empty set when the job starts running, and
+the first swap waits for it. Per tile:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 94
+
+   * - Step
+     - Action
+   * - 1
+     - For every chunk c from 0 to (n - 1) >> r: IFFT_T at omega_cT in place at row
+       base cT, no mask, the last pass into the parity buffer (overwrite for chunk 0,
+       accumulate after it). The parity buffer then holds S of every column, the
+       ENCODE sum with the parity chunk included.
+   * - 2
+     - FFT_T at beta* from the parity buffer into scratchpad rows 0 to T - 1 of the
+       array half. These values of S on the coset stay there for the rest of the tile.
+   * - 3
+     - With f = |B| above zero, one ``XfScale`` pass from those rows into the parity
+       buffer, row i times Lambda_B(beta* + omega_i). With f = 0 the factors are all
+       one and the pass is left out.
+   * - 4
+     - IFFT_T at beta* into the parity buffer (from the scaled rows, or straight from
+       the scratchpad rows when f = 0), ev_fix in ``FixCheck`` on its last pass with
+       erasures f, T rows, the tile width and ``col_from`` the current column. The
+       result is Omega_B, and ev_fix gives the first column at or after ``col_from``
+       whose Omega has a nonzero coefficient at a row from f to T - 1.
+   * - 5
+     - No such column inside the tile: the tile is done. Otherwise the column is the
+       next one that the suspects do not explain. The job's outcome becomes
+       MISMATCH.
+   * - 6
+     - With f = 0 the parity buffer holds S itself. Otherwise IFFT_T at beta* from the
+       scratchpad rows into the parity buffer rebuilds S.
+   * - 7
+     - KES command with no erasures and lg_t = min(r, 8), and the column's top
+       min(T, 256) coefficients of S (rows T - 256 to T - 1 when T is above 256)
+       streamed by ``ev_seq_coef``.
+   * - 8
+     - On a successful solve, LocRoots, which marks the new roots in B. Four cycles
+       after its done, LocBuild with the grown B. A failed solve, or a LocRoots that
+       fails or finds nothing new, sets UNLOCATED and leaves B as it was.
+   * - 9
+     - The current column moves past the solved one. The tile is done after its last
+       column, and otherwise goes back to step 3.
+
+A column with S = 0 has Omega = 0 for any B, so ev_fix never reports it. Columns
+before the one that step 4 reports pass the check with the suspects as they stand,
+which is the model's test for them, and the column it reports fails that test. No pass
+of a solve or a LocBuild touches the scratchpad, so the coset rows survive every solve
+and the tile is never loaded again. A LocRoots that is not accepted marks nothing and
+leaves ev_loc's coset table as the last LocBuild wrote it, so the next check uses that
+table without a new LocBuild. Once |B| reaches T every column is explained, so
+steps 3 to 9 are skipped for the rest of the stripe and no LocBuild follows the last
+LocRoots. ev_loc fails a LocRoots that would take |B| past T. The model lets the
+suspects grow past T in that case, so beyond the bound the two can differ there.
+
+The job ends OK when no tile reported a column, and MISMATCH otherwise. The record
+carries |B| as the bad-shard count, the number of KES commands as the solves (counted
+up to 255) and UNLOCATED. Aborts and errors stop the runner in any state as for the
+other jobs, and a solve in progress is cut short (see Errors, abort and drain).
+
+For example, in the (1024, 960) stripe where shard 3 is wrong only at symbol 0 and
+shard 9 only at symbol 1, the first check (f = 0) reports column 0, whose solve marks
+position 67. The check from column 1 with f = 1 reports column 1, whose solve marks
+position 73, and the tile ends after it with two solves and suspects {3, 9}.
+
 Pass and buffer ports
 ---------------------
 
@@ -407,7 +496,7 @@ eight rows of the column, which the bank map places in eight different bank grou
 
 The router also registers ev_fix's configuration with each pass: the mode of the
 pass (off for every pass of ev_loc and ev_kes and for every pass of a transform but
-its last), |B|, T and the tile width. A pass whose configuration differs from the
+its last), |B|, T, the tile width and the first column to check. A pass whose configuration differs from the
 held one waits while ev_fix is busy, so the configuration never changes under a
 request that ev_fix still holds. Consecutive passes with ev_fix off do not wait.
 
@@ -427,11 +516,18 @@ the job leaves ``DRAIN`` once no pass is in flight and both DMA units report idl
 Since every unit returns to idle only when nothing of the job is queued, executing
 or outstanding, no response of the job can arrive after its end.
 
-ev_loc and ev_kes have no stop input, so a command that either has taken runs to its
-done, with its passes, and ``DRAIN`` waits for it. A successful solve is always
-followed by its LocRoots, even after a stop, because ev_kes holds t_i until ev_loc
-takes it and would otherwise refuse the next job's solve. The located rows of such a
-late LocRoots join the bad set and show as UNRECOVERED in a status array.
+ev_loc has no stop input, so a command that it has taken runs to its done, with its
+passes, and ``DRAIN`` waits for it. ev_kes has one, ``kes_stop_o``. It is high from the
+first cycle of ``STOP`` while a solve is in progress (from the KES command handshake to
+its done) and falls with that done. ev_kes then issues no new pass, waits for a pass
+already taken, drops the rest of the coefficient column, and ends the solve with a
+failed done within 64 cycles of the later of those, so an abort during a solve is
+acknowledged about a pass later instead of after the whole solve. ev_seq keeps
+granting the pass port to ev_kes until that done. A solve that had already ended
+successfully when the stop came is still followed by its LocRoots, because ev_kes
+holds t_i until ev_loc takes it and would otherwise refuse the next job's solve. The
+located rows of such a late LocRoots join the bad set and show as UNRECOVERED in a
+REPAIR status array. Nothing is written after the stop in either case.
 
 A decode tile that fails for good (RECOVER's check, or a REPAIR solve that fails,
 finds nothing new or exceeds the limit) records FAILED with the error index 0xFFFF
@@ -453,7 +549,9 @@ position (B, and the located rows within it). Their beats are filled one byte pe
 cycle. A counter walks the list index L and, beside it, the code position p, which
 starts at T and wraps to 0 when L reaches k. Byte L is the recorded error code when L
 is the recorded index. Otherwise it is OK when p is not in B, ERASED or LOCATED (by
-the located bitmap) when the job ended OK, and UNRECOVERED when it did not. A status
+the located bitmap) when the job ended OK, and UNRECOVERED when it did not. VERIFY
+uses the same walk and writes LOCATED for every suspect, whatever the outcome,
+because it rebuilds nothing. A status
 array of n shards takes about n cycles, against the thousands of cycles of any decode
 tile.
 
@@ -526,15 +624,17 @@ cycles of memory latency. Cycle numbers are approximate and assume ev_xform need
 That is 983,040 data symbols in about 395,000 cycles, 4.9 symbols per cycle
 against the ideal of 5.0, provided ev_wdma drains the write-out at the pass rate.
 The unit testbench's ``perf`` run models ev_xform's pass time in the same way and
-ends the job in 398,035 cycles, 4.94 symbols per cycle.
+ends the job in 398,108 cycles, 4.94 symbols per cycle.
 
-The proviso matters. ev_wdma issues one write burst per row beat, so with 32
-writes in flight and 300 to 400 cycles until each B response it takes 0.08 to 0.11
-beats per cycle, against the third of a beat per cycle that the write-out pass
-produces. The 2,048 beats of a tile's parity then hold the array for about 20,000
-cycles instead of 6,144. The second ``perf`` run models that drain and ends the job
-in 430,692 cycles, 4.56 symbols per cycle. Forming bursts from the beats of one row
-would remove the loss.
+The proviso matters. With one write burst per row beat, 32 writes in flight and 300
+to 400 cycles until each B response, ev_wdma takes 0.08 to 0.11 beats per cycle,
+against the third of a beat per cycle that the write-out pass produces. The 2,048
+beats of a tile's parity then hold the array for about 20,000 cycles instead of 6,144.
+The second ``perf`` run models that drain and ends the job in 430,637 cycles, 4.57
+symbols per cycle. ev_top therefore has ev_xform send the beats of one row in runs of
+``XformRunBeats`` (32) and ev_wdma write each run as one burst. ``tb-test-encode_perf``
+measures 4.914 data symbols per cycle with the runs (800,237 cycles for two stripes),
+against 4.552 with one beat per burst, and the target of 4.0.
 
 RECOVER timing
 ~~~~~~~~~~~~~~
@@ -657,13 +757,17 @@ Every struct type is a type parameter, filled by ev_top from
    * - ``kes_done_valid_i``, ``kes_done_i``
      - in
      - ev_kes done pulse (``kes_done_t``).
+   * - ``kes_stop_o``
+     - out
+     - Stop of the solve in progress, a level from the job's stop to ev_kes's done.
    * - ``kes_coef_valid_o``, ``kes_coef_ready_i``, ``kes_coef_o``, ``kes_coef_last_o``
      - out
-     - Omega of the failing column toward ev_kes, index 0 first.
+     - Omega of the failing column toward ev_kes, or for VERIFY the top min(T, 256)
+       coefficients of S, index 0 first.
    * - ``fix_cfg_o``, ``fix_clear_o``
      - out
-     - ev_fix mode with f, T and the tile width, held with the pass in ev_xform, and
-       the clear pulse before a check.
+     - ev_fix mode with f, T, the tile width and the first column to check, held
+       with the pass in ev_xform, and the clear pulse before a check.
    * - ``fix_result_i``, ``fix_busy_i``
      - in
      - ev_fix check result, and its busy output. No pass is handed over while
@@ -707,6 +811,9 @@ Each module ends with its concurrent assertions:
   fix mode does not change while ev_fix is busy, and no column read of the parity
   buffer meets a pass that uses it;
 * a decode tile transform starts only after the locator is built;
+* a VERIFY load never skips rows, no VERIFY pass writes toward ev_wdma or into
+  scratchpad rows other than the coset rows, and a VERIFY solve has no erasures and at
+  most 256 coefficients, streamed only while no pass runs;
 * at most one pass in flight, ``pass_done`` only with a pass in flight and with
   its tag;
 * load dones only with a LoadRows outstanding and with its tag, write dones only
@@ -782,7 +889,7 @@ default build only), with seed 1, from random initial state and with assertions 
 
 ``make test-seq`` runs all 17 and passes.
 
-The unit testbench does not reach the DELTA, RECOVER and REPAIR programs. Its
+The unit testbench does not reach the DELTA, VERIFY, RECOVER and REPAIR programs. Its
 ev_loc, ev_kes and ev_fix ports are tied off (commands always ready, no dones, no
 failing check), and its ev_xform model has no scale, mask or Forney step, so those
 programs are exercised only by the top-level tests of the verification plan. The

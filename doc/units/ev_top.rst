@@ -90,7 +90,8 @@ request that needs it.
      - busy, command, locator coefficient from ev_kes, scale and Forney requests,
        buffer-port request
    * - ev_kes
-     - busy, command, coefficient from ev_seq, buffer-port request
+     - busy, command, coefficient from ev_seq, buffer-port request, stop from
+       ev_seq
    * - ev_fix
      - busy, scratchpad and buffer-port requests of ev_xform, check clear
 
@@ -118,10 +119,21 @@ package values. The scratchpad read data goes straight from ev_spad to ev_xform.
 ev_fix also watches ev_xform's buffer-port writes for the Omega check.
 
 ev_seq owns ev_xform's pass port and buffer port and shares them with ev_loc and
-ev_kes, as its own unit chapter describes. ev_loc answers the scale port of ev_xform
+ev_kes, as its own unit chapter describes. It also drives ev_kes's stop input, which
+cuts a solve short when the job stops. ev_loc answers the scale port of ev_xform
 and the Forney port of ev_fix, takes the error-locator coefficients from ev_kes, and
 marks located rows in ev_rdma. ev_rdma's bad set (bitmap and count) goes to ev_seq,
 ev_loc, ev_fix and ev_xform's read mask, and its located rows to ev_seq.
+
+Write-out runs
+--------------
+
+ev_xform hands write-out beats to ev_wdma in runs of consecutive beats of one row, and
+ev_wdma writes each run as one burst. Both units take the run length from one ev_top
+localparam, ``XformRunBeats``, so that they always agree. It is 32 beats (2 KiB, a
+whole tile row of 1,024 columns of the (1024, 960) workload) when ``half_symbols`` is
+at least 65,536, and 8 beats in the smaller builds. The run contract is given in the
+ev_xform and ev_wdma chapters.
 
 AXI4 manager merge
 ------------------

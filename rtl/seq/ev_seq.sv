@@ -1,8 +1,8 @@
 // Transform sequencer: runs one job at a time from ev_csr's dispatch to its job end. It
 // validates the descriptor, starts the DMA units with the job context and hands the job to
-// the runner of its type: ENCODE chunks into the parity buffer, DELTA parity updates, or
-// the RECOVER decode tiles with ev_loc and ev_fix. It shares ev_xform's pass and buffer
-// ports with ev_loc and ev_kes. Errors and aborts stop the job and drain it.
+// the runner of its type: ENCODE chunks into the parity buffer, DELTA parity updates, the
+// RECOVER and REPAIR decode tiles, or the VERIFY checks and solves. It shares ev_xform's
+// pass and buffer ports with ev_loc and ev_kes. Errors and aborts stop the job and drain it.
 
 module ev_seq #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
@@ -104,6 +104,7 @@ module ev_seq #(
     output kes_cmd_t  kes_cmd_o,
     input  logic      kes_done_valid_i,
     input  kes_done_t kes_done_i,
+    output logic      kes_stop_o,
 
     // Parity-buffer column toward ev_kes
     output logic                     kes_coef_valid_o,
@@ -135,8 +136,8 @@ module ev_seq #(
     output logic       idle_o
 );
 
-  // Opcodes whose datapath is in this build, bit i for opcode i: all but VERIFY
-  localparam logic [5:1] JobsBuilt = 5'b11011;
+  // Opcodes whose datapath is in this build, bit i for opcode i
+  localparam logic [5:1] JobsBuilt = 5'b11111;
 
   localparam int unsigned IndexWidth = ev_pkg::ShardIndexWidth;
   localparam int unsigned ColWidth = $clog2(Cfg.half_symbols);
@@ -185,14 +186,10 @@ module ev_seq #(
 
   // Job type
   logic is_decode;
-  logic is_delta;
-  logic is_encode;
-  logic xf_ready;
-  logic [7:0] solves;
+  logic is_verify;
 
   assign is_decode = (ctx.opcode == ev_pkg::OpRecover) || (ctx.opcode == ev_pkg::OpRepair);
-  assign is_delta  = (ctx.opcode == ev_pkg::OpDelta);
-  assign is_encode = !is_decode && !is_delta;
+  assign is_verify = (ctx.opcode == ev_pkg::OpVerify);
 
   // Job state machine
   logic run;
@@ -208,6 +205,9 @@ module ev_seq #(
   ev_pkg::shard_status_e record_code;
   logic status_send;
   logic rebuilt;
+  logic [7:0] solves;
+  logic mismatch;
+  logic unlocated;
 
   ev_seq_job #(
       .job_end_t (job_end_t),
@@ -231,6 +231,7 @@ module ev_seq #(
       .n_i(ctx.n),
       .lg_t_i(ctx.lg_t),
       .decode_job_i(is_decode),
+      .report_bad_i(is_decode || is_verify),
       .bad_count_i(bad_count_i),
       .job_start_o(job_start_o),
       .job_stop_o(job_stop_o),
@@ -249,6 +250,8 @@ module ev_seq #(
       .engine_fail_i(engine_fail),
       .engine_busy_i(engine_busy),
       .solves_i(solves),
+      .mismatch_i(mismatch),
+      .unlocated_i(unlocated),
       .passes_idle_i(passes_idle),
       .rdma_idle_i(rdma_idle_i),
       .wdma_idle_i(wdma_idle_i),
@@ -261,271 +264,8 @@ module ev_seq #(
       .idle_o(idle_o)
   );
 
-  // ENCODE chunk loader
-  logic enc_half;
-  logic enc_run;
-  logic rows_valid;
-  load_cmd_t rows;
-  logic chunk_full;
-  logic chunk_all_zero;
-  logic chunk_take;
-  logic chunk_loading;
-
-  assign enc_run = run && is_encode;
-
-  ev_seq_load #(
-      .Cfg(Cfg),
-      .load_cmd_t(load_cmd_t)
-  ) u_load (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .start_i(job_start_o),
-      .run_i(enc_run),
-      .lg_t_i(ctx.lg_t),
-      .last_chunk_i(last_chunk),
-      .lg_tile_i(lg_tile),
-      .last_tile_i(last_tile),
-      .last_width_i(last_width),
-      .array_half_i(enc_half),
-      .load_valid_o(rows_valid),
-      .load_ready_i(load_ready_i),
-      .load_o(rows),
-      .load_done_valid_i(load_done_valid_i && is_encode),
-      .load_done_tag_i(load_done_i.tag),
-      .load_all_zero_i(load_done_i.all_zero),
-      .load_error_i(load_done_i.error),
-      .full_o(chunk_full),
-      .all_zero_o(chunk_all_zero),
-      .take_i(chunk_take),
-      .loading_o(chunk_loading)
-  );
-
-  // ENCODE runner
-  logic enc_xf_valid;
-  logic enc_xf_forward;
-  ev_pkg::xf_src_e enc_xf_src;
-  ev_pkg::xf_dst_e enc_xf_dst;
-  logic enc_xf_half;
-  logic [SymWidth-1:0] enc_xf_beta;
-  logic [3:0] enc_xf_lg_size;
-  logic [3:0] enc_xf_lg_cols;
-  logic [ColWidth-1:0] enc_xf_col_count;
-  logic enc_write_valid;
-  write_cmd_t enc_write;
-  logic enc_done;
-
-  ev_seq_tile #(
-      .Cfg(Cfg),
-      .write_cmd_t(write_cmd_t)
-  ) u_tile (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .start_i(job_start_o),
-      .run_i(enc_run),
-      .lg_t_i(ctx.lg_t),
-      .last_chunk_i(last_chunk),
-      .lg_tile_i(lg_tile),
-      .last_tile_i(last_tile),
-      .last_width_i(last_width),
-      .full_i(chunk_full),
-      .all_zero_i(chunk_all_zero),
-      .take_o(chunk_take),
-      .array_half_o(enc_half),
-      .xf_valid_o(enc_xf_valid),
-      .xf_ready_i(xf_ready && is_encode),
-      .xf_forward_o(enc_xf_forward),
-      .xf_src_o(enc_xf_src),
-      .xf_dst_o(enc_xf_dst),
-      .xf_half_o(enc_xf_half),
-      .xf_beta_o(enc_xf_beta),
-      .xf_lg_size_o(enc_xf_lg_size),
-      .xf_lg_cols_o(enc_xf_lg_cols),
-      .xf_col_count_o(enc_xf_col_count),
-      .write_valid_o(enc_write_valid),
-      .write_ready_i(write_ready_i),
-      .write_o(enc_write),
-      .write_done_valid_i(write_done_valid_i && enc_run),
-      .write_done_tag_i(write_done_i.tag),
-      .done_o(enc_done)
-  );
-
-  // RECOVER runner
-  logic dec_run;
-  logic dec_load_valid;
-  load_cmd_t dec_load;
-  logic dec_write_valid;
-  write_cmd_t dec_write;
-  logic dec_half;
-  logic dec_xf_valid;
-  logic dec_xf_forward;
-  ev_pkg::xf_src_e dec_xf_src;
-  ev_pkg::xf_dst_e dec_xf_dst;
-  logic dec_xf_work_spad;
-  logic [SymWidth-1:0] dec_xf_beta;
-  logic [RowWidth-1:0] dec_xf_row_base;
-  logic dec_xf_mask_first;
-  logic dec_xf_scale;
-  ev_pkg::fix_mode_e dec_xf_fix_mode;
-  logic [ColWidth-1:0] dec_xf_col_count;
-  logic dec_loc_valid;
-  loc_cmd_t dec_loc;
-  logic dec_own_loc;
-  logic dec_own_kes;
-  logic coef_start;
-  logic [ColWidth-1:0] coef_col;
-  logic coef_busy;
-  logic dec_offering;
-  logic dec_busy;
-  logic dec_fail;
-  logic dec_done;
-
-  assign dec_run = run && is_decode;
-
-  ev_seq_dec #(
-      .Cfg(Cfg),
-      .load_cmd_t(load_cmd_t),
-      .write_cmd_t(write_cmd_t),
-      .loc_cmd_t(loc_cmd_t),
-      .kes_cmd_t(kes_cmd_t)
-  ) u_dec (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .start_i(job_start_o),
-      .run_i(dec_run),
-      .n_i(ctx.n),
-      .lg_t_i(ctx.lg_t),
-      .lg_n_i(ctx.lg_n),
-      .last_chunk_i(last_chunk),
-      .lg_tile_i(lg_tile),
-      .last_tile_i(last_tile),
-      .last_width_i(last_width),
-      .bad_rows_i(bad_rows_i),
-      .bad_count_i(bad_count_i),
-      .repair_i(ctx.opcode == ev_pkg::OpRepair),
-      .solve_limit_i(solve_limit),
-      .load_valid_o(dec_load_valid),
-      .load_ready_i(load_ready_i),
-      .load_o(dec_load),
-      .load_done_valid_i(load_done_valid_i && is_decode),
-      .load_done_tag_i(load_done_i.tag),
-      .load_error_i(load_done_i.error),
-      .write_valid_o(dec_write_valid),
-      .write_ready_i(write_ready_i),
-      .write_o(dec_write),
-      .write_done_valid_i(write_done_valid_i && dec_run),
-      .write_done_tag_i(write_done_i.tag),
-      .array_half_o(dec_half),
-      .xf_valid_o(dec_xf_valid),
-      .xf_ready_i(xf_ready && is_decode),
-      .xf_forward_o(dec_xf_forward),
-      .xf_src_o(dec_xf_src),
-      .xf_dst_o(dec_xf_dst),
-      .xf_work_spad_o(dec_xf_work_spad),
-      .xf_beta_o(dec_xf_beta),
-      .xf_row_base_o(dec_xf_row_base),
-      .xf_mask_first_o(dec_xf_mask_first),
-      .xf_scale_o(dec_xf_scale),
-      .xf_fix_mode_o(dec_xf_fix_mode),
-      .xf_col_count_o(dec_xf_col_count),
-      .passes_idle_i(passes_idle),
-      .loc_valid_o(dec_loc_valid),
-      .loc_ready_i(loc_cmd_ready_i),
-      .loc_o(dec_loc),
-      .loc_done_valid_i(loc_done_valid_i && is_decode),
-      .loc_fail_i(loc_done_i.fail),
-      .loc_new_roots_i(loc_done_i.new_roots),
-      .own_loc_o(dec_own_loc),
-      .kes_valid_o(kes_cmd_valid_o),
-      .kes_ready_i(kes_cmd_ready_i),
-      .kes_o(kes_cmd_o),
-      .kes_done_valid_i(kes_done_valid_i && is_decode),
-      .kes_fail_i(kes_done_i.fail),
-      .kes_degree_i(kes_done_i.degree),
-      .own_kes_o(dec_own_kes),
-      .coef_start_o(coef_start),
-      .coef_col_o(coef_col),
-      .coef_busy_i(coef_busy),
-      .solves_o(solves),
-      .fix_clear_o(fix_clear_o),
-      .fix_busy_i(fix_busy_i),
-      .fix_fail_i(fix_result_i.fail),
-      .fix_first_col_i(fix_result_i.first_col),
-      .offering_o(dec_offering),
-      .busy_o(dec_busy),
-      .fail_o(dec_fail),
-      .done_o(dec_done)
-  );
-
-  // DELTA runner
-  logic delta_run;
-  logic delta_load_valid;
-  load_cmd_t delta_load;
-  logic delta_write_valid;
-  write_cmd_t delta_write;
-  logic delta_half;
-  logic delta_xf_valid;
-  ev_pkg::xf_dst_e delta_xf_dst;
-  logic [3:0] delta_xf_lg_size;
-  logic [RowWidth-1:0] delta_xf_row_base;
-  logic delta_xf_scale;
-  logic [ColWidth-1:0] delta_xf_col_count;
-  logic delta_loc_valid;
-  loc_cmd_t delta_loc;
-  logic delta_own_loc;
-  logic delta_offering;
-  logic delta_busy;
-  logic delta_done;
-
-  assign delta_run = run && is_delta;
-
-  ev_seq_delta #(
-      .Cfg(Cfg),
-      .load_cmd_t(load_cmd_t),
-      .write_cmd_t(write_cmd_t),
-      .loc_cmd_t(loc_cmd_t)
-  ) u_delta (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .start_i(job_start_o),
-      .run_i(delta_run),
-      .n_i(ctx.n),
-      .lg_t_i(ctx.lg_t),
-      .lg_n_i(ctx.lg_n),
-      .delta_index_i(ctx.delta_index),
-      .lg_tile_i(lg_tile),
-      .last_tile_i(last_tile),
-      .last_width_i(last_width),
-      .load_valid_o(delta_load_valid),
-      .load_ready_i(load_ready_i),
-      .load_o(delta_load),
-      .load_done_valid_i(load_done_valid_i && is_delta),
-      .load_done_tag_i(load_done_i.tag),
-      .load_error_i(load_done_i.error),
-      .write_valid_o(delta_write_valid),
-      .write_ready_i(write_ready_i),
-      .write_o(delta_write),
-      .write_done_valid_i(write_done_valid_i && delta_run),
-      .write_done_tag_i(write_done_i.tag),
-      .array_half_o(delta_half),
-      .xf_valid_o(delta_xf_valid),
-      .xf_ready_i(xf_ready && is_delta),
-      .xf_dst_o(delta_xf_dst),
-      .xf_lg_size_o(delta_xf_lg_size),
-      .xf_row_base_o(delta_xf_row_base),
-      .xf_scale_o(delta_xf_scale),
-      .xf_col_count_o(delta_xf_col_count),
-      .passes_idle_i(passes_idle),
-      .loc_valid_o(delta_loc_valid),
-      .loc_ready_i(loc_cmd_ready_i),
-      .loc_o(delta_loc),
-      .loc_done_valid_i(loc_done_valid_i && is_delta),
-      .own_loc_o(delta_own_loc),
-      .offering_o(delta_offering),
-      .busy_o(delta_busy),
-      .done_o(delta_done)
-  );
-
-  // Transform request of the running job
+  // Job runners
+  logic xf_ready;
   logic xf_valid;
   logic xf_forward;
   ev_pkg::xf_src_e xf_src;
@@ -541,54 +281,107 @@ module ev_seq #(
   logic xf_scale;
   logic xf_scale_accum;
   ev_pkg::fix_mode_e xf_fix_mode;
+  logic generator_idle;
+  logic run_load_valid;
+  load_cmd_t run_load;
+  logic run_write_valid;
+  write_cmd_t run_write;
+  logic own_loc;
+  logic own_kes;
+  logic coef_start;
+  logic [ColWidth-1:0] coef_col;
+  logic [RowWidth-1:0] coef_base;
+  logic [RowWidth:0] coef_count;
+  logic coef_busy;
+  logic [ColWidth-1:0] fix_col_from;
+  logic [ColWidth-1:0] fix_col_count;
+  logic engine_runner_busy;
 
-  always_comb begin
-    xf_valid = enc_xf_valid;
-    xf_forward = enc_xf_forward;
-    xf_src = enc_xf_src;
-    xf_dst = enc_xf_dst;
-    xf_half = enc_xf_half;
-    xf_beta = enc_xf_beta;
-    xf_lg_size = enc_xf_lg_size;
-    xf_lg_cols = enc_xf_lg_cols;
-    xf_col_count = enc_xf_col_count;
-    xf_work_spad = (enc_xf_src == ev_pkg::XfSrcSpad);
-    xf_row_base = '0;
-    xf_mask_first = 1'b0;
-    xf_scale = 1'b0;
-    xf_scale_accum = 1'b0;
-    xf_fix_mode = ev_pkg::FixOff;
-    if (is_decode) begin
-      xf_valid = dec_xf_valid;
-      xf_forward = dec_xf_forward;
-      xf_src = dec_xf_src;
-      xf_dst = dec_xf_dst;
-      xf_half = dec_half;
-      xf_beta = dec_xf_beta;
-      xf_lg_size = ctx.lg_t;
-      xf_lg_cols = lg_tile;
-      xf_col_count = dec_xf_col_count;
-      xf_work_spad = dec_xf_work_spad;
-      xf_row_base = dec_xf_row_base;
-      xf_mask_first = dec_xf_mask_first;
-      xf_scale = dec_xf_scale;
-      xf_fix_mode = dec_xf_fix_mode;
-    end else if (is_delta) begin
-      xf_valid = delta_xf_valid;
-      xf_forward = 1'b0;
-      xf_src = ev_pkg::XfSrcSpad;
-      xf_dst = delta_xf_dst;
-      xf_half = delta_half;
-      xf_beta = '0;
-      xf_lg_size = delta_xf_lg_size;
-      xf_lg_cols = lg_tile;
-      xf_col_count = delta_xf_col_count;
-      xf_work_spad = 1'b1;
-      xf_row_base = delta_xf_row_base;
-      xf_scale = delta_xf_scale;
-      xf_scale_accum = delta_xf_scale;
-    end
-  end
+  ev_seq_engine #(
+      .Cfg(Cfg),
+      .load_cmd_t(load_cmd_t),
+      .load_done_t(load_done_t),
+      .write_cmd_t(write_cmd_t),
+      .write_done_t(write_done_t),
+      .job_ctx_t(job_ctx_t),
+      .loc_cmd_t(loc_cmd_t),
+      .loc_done_t(loc_done_t),
+      .kes_cmd_t(kes_cmd_t),
+      .kes_done_t(kes_done_t),
+      .fix_result_t(fix_result_t)
+  ) u_engine (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(job_start_o),
+      .run_i(run),
+      .ctx_i(ctx),
+      .last_chunk_i(last_chunk),
+      .lg_tile_i(lg_tile),
+      .last_tile_i(last_tile),
+      .last_width_i(last_width),
+      .solve_limit_i(solve_limit),
+      .bad_rows_i(bad_rows_i),
+      .bad_count_i(bad_count_i),
+      .load_valid_o(run_load_valid),
+      .load_ready_i(load_ready_i),
+      .load_o(run_load),
+      .load_done_valid_i(load_done_valid_i),
+      .load_done_i(load_done_i),
+      .write_valid_o(run_write_valid),
+      .write_ready_i(write_ready_i),
+      .write_o(run_write),
+      .write_done_valid_i(write_done_valid_i),
+      .write_done_i(write_done_i),
+      .array_half_o(array_half_o),
+      .xf_valid_o(xf_valid),
+      .xf_ready_i(xf_ready),
+      .xf_forward_o(xf_forward),
+      .xf_src_o(xf_src),
+      .xf_dst_o(xf_dst),
+      .xf_half_o(xf_half),
+      .xf_beta_o(xf_beta),
+      .xf_lg_size_o(xf_lg_size),
+      .xf_lg_cols_o(xf_lg_cols),
+      .xf_col_count_o(xf_col_count),
+      .xf_work_spad_o(xf_work_spad),
+      .xf_row_base_o(xf_row_base),
+      .xf_mask_first_o(xf_mask_first),
+      .xf_scale_o(xf_scale),
+      .xf_scale_accum_o(xf_scale_accum),
+      .xf_fix_mode_o(xf_fix_mode),
+      .passes_idle_i(passes_idle),
+      .generator_idle_i(generator_idle),
+      .loc_cmd_valid_o(loc_cmd_valid_o),
+      .loc_cmd_ready_i(loc_cmd_ready_i),
+      .loc_cmd_o(loc_cmd_o),
+      .loc_done_valid_i(loc_done_valid_i),
+      .loc_done_i(loc_done_i),
+      .own_loc_o(own_loc),
+      .kes_cmd_valid_o(kes_cmd_valid_o),
+      .kes_cmd_ready_i(kes_cmd_ready_i),
+      .kes_cmd_o(kes_cmd_o),
+      .kes_done_valid_i(kes_done_valid_i),
+      .kes_done_i(kes_done_i),
+      .own_kes_o(own_kes),
+      .kes_stop_o(kes_stop_o),
+      .coef_start_o(coef_start),
+      .coef_col_o(coef_col),
+      .coef_base_o(coef_base),
+      .coef_count_o(coef_count),
+      .coef_busy_i(coef_busy),
+      .fix_clear_o(fix_clear_o),
+      .fix_col_from_o(fix_col_from),
+      .fix_col_count_o(fix_col_count),
+      .fix_result_i(fix_result_i),
+      .fix_busy_i(fix_busy_i),
+      .solves_o(solves),
+      .mismatch_o(mismatch),
+      .unlocated_o(unlocated),
+      .offering_o(engine_offering),
+      .fail_o(engine_fail),
+      .busy_o(engine_runner_busy),
+      .done_o(engine_done)
+  );
 
   // Pass program generator
   logic seq_pass_valid;
@@ -596,7 +389,6 @@ module ev_seq #(
   pass_t seq_pass;
   logic seq_pass_done_valid;
   ev_pkg::fix_mode_e seq_fix_mode;
-  logic generator_idle;
 
   ev_seq_pass #(
       .Cfg(Cfg),
@@ -642,8 +434,8 @@ module ev_seq #(
   arr_rsp_t pbuf_rsp;
 
   always_comb begin
-    if (dec_own_loc || delta_own_loc) owner = ev_pkg::PassOwnerLoc;
-    else if (dec_own_kes) owner = ev_pkg::PassOwnerKes;
+    if (own_loc) owner = ev_pkg::PassOwnerLoc;
+    else if (own_kes) owner = ev_pkg::PassOwnerKes;
     else owner = ev_pkg::PassOwnerSeq;
   end
 
@@ -697,7 +489,7 @@ module ev_seq #(
   assign kes_pass_done_o = pass_done_i;
   assign passes_idle = generator_idle && !xf_in_flight;
 
-  // Parity-buffer column toward ev_kes: Omega of the failing column, T coefficients
+  // Parity-buffer column toward ev_kes
 
   ev_seq_coef #(
       .Cfg(Cfg),
@@ -707,8 +499,8 @@ module ev_seq #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(coef_start),
-      .base_i('0),
-      .count_i((RowWidth + 1)'(1) << ctx.lg_t),
+      .base_i(coef_base),
+      .count_i(coef_count),
       .col_i(coef_col),
       .lg_cols_i(lg_tile),
       .busy_o(coef_busy),
@@ -728,7 +520,8 @@ module ev_seq #(
     if (seq_fix_mode != ev_pkg::FixOff) begin
       seq_fix_cfg.erasures = bad_count_i;
       seq_fix_cfg.rows = IndexWidth'(1) << ctx.lg_t;
-      seq_fix_cfg.col_count = dec_xf_col_count;
+      seq_fix_cfg.col_count = fix_col_count;
+      seq_fix_cfg.col_from = fix_col_from;
     end
   end
 
@@ -746,7 +539,8 @@ module ev_seq #(
       .start_i(job_start_o),
       .n_i(ctx.n),
       .lg_t_i(ctx.lg_t),
-      .decode_i(is_decode),
+      .decode_i(is_decode || is_verify),
+      .verify_i(is_verify),
       .rebuilt_i(rebuilt),
       .bad_rows_i(bad_rows_i),
       .located_rows_i(located_rows_i),
@@ -776,53 +570,13 @@ module ev_seq #(
       .count_reads_o(count_pbuf_reads_o)
   );
 
-  // Command ports, each shared by sources that are never active together
-  logic run_load_valid;
-  load_cmd_t run_load;
-  logic run_write_valid;
-  write_cmd_t run_write;
-
-  always_comb begin
-    run_load_valid = rows_valid;
-    run_load = rows;
-    run_write_valid = enc_write_valid;
-    run_write = enc_write;
-    array_half_o = enc_half;
-    engine_done = enc_done;
-    if (is_decode) begin
-      run_load_valid = dec_load_valid;
-      run_load = dec_load;
-      run_write_valid = dec_write_valid;
-      run_write = dec_write;
-      array_half_o = dec_half;
-      engine_done = dec_done;
-    end else if (is_delta) begin
-      run_load_valid = delta_load_valid;
-      run_load = delta_load;
-      run_write_valid = delta_write_valid;
-      run_write = delta_write;
-      array_half_o = delta_half;
-      engine_done = delta_done;
-    end
-  end
-
   assign load_valid_o = pointers_valid || run_load_valid;
   assign load_o = pointers_valid ? pointers : run_load;
   assign write_valid_o = run_write_valid || status_write_valid;
   assign write_o = status_write_valid ? status_write : run_write;
-  assign loc_cmd_valid_o = dec_loc_valid || delta_loc_valid;
-  assign loc_cmd_o = is_delta ? delta_loc : dec_loc;
-  assign engine_offering = rows_valid || enc_write_valid || dec_offering || delta_offering;
-  assign engine_fail = dec_fail;
-  assign engine_busy = dec_busy || delta_busy || coef_busy;
+  assign engine_busy = engine_runner_busy || coef_busy;
   assign job_ctx_o = ctx;
   assign jobs_built_o = JobsBuilt;
-
-  // ev_loc's root count is only compared with zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_roots;
-  assign unused_roots = ^loc_done_i.roots;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Assertions
 `ifndef SYNTHESIS
@@ -839,8 +593,6 @@ module ev_seq #(
   else $error("ev_seq: two load sources at once");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(run_write_valid && status_write_valid))
   else $error("ev_seq: two write sources at once");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(dec_loc_valid && delta_loc_valid))
-  else $error("ev_seq: two ev_loc command sources at once");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       load_valid_o && !load_ready_i |=> !settled_q || load_valid_o && $stable(
       load_o
@@ -859,16 +611,6 @@ module ev_seq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       seq_pass_valid |-> seq_pass.half == array_half_o)
   else $error("ev_seq: pass for the half that the array does not own");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) settled_q && $changed(
-      array_half_o
-  ) && $past(
-      is_encode
-  ) && is_encode |-> $past(
-      generator_idle
-  ) && !$past(
-      chunk_loading
-  ))
-  else $error("ev_seq: halves swapped under a pass or a load");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       idle_o |-> !load_valid_o && !write_valid_o && !pass_valid_o && !status_valid_o &&
       !loc_cmd_valid_o && !kes_cmd_valid_o)

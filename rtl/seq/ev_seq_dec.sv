@@ -1,11 +1,8 @@
 // Decode runner of RECOVER and REPAIR. It has ev_loc build the erasure locator while the
-// first tile loads, then runs every tile through the decode program: chunk inverse
-// transforms into the parity buffer, the syndrome's forward transform at beta*, the locator
-// scale, the inverse transform that ev_fix checks, and the forward transforms that ev_fix
-// corrects. The halves swap once a tile is computed and the next one loaded, and the
-// corrected rows of a tile are written from the DMA half while the refill skips them. When
-// a REPAIR tile fails, its first failing column is solved by ev_kes, ev_loc marks the roots
-// and rebuilds the locator, and the tile is loaded and decoded again.
+// first tile loads, and hands every tile to the decode program in ev_seq_dec_tile. The
+// halves swap once a tile is computed and the next one loaded, and the corrected rows of a
+// tile are written from the DMA half while the refill skips them. After a REPAIR solve the
+// locator is built again with the grown bad set and the tile is loaded again.
 
 module ev_seq_dec #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
@@ -90,6 +87,7 @@ module ev_seq_dec #(
     input  logic                      kes_fail_i,
     input  logic     [IndexWidth-1:0] kes_degree_i,
     output logic                      own_kes_o,
+    output logic                      solving_o,
     output logic                      coef_start_o,
     output logic     [  ColWidth-1:0] coef_col_o,
     input  logic                      coef_busy_i,
@@ -108,7 +106,6 @@ module ev_seq_dec #(
 );
 
   localparam int unsigned TagWidth = 8;
-  localparam int unsigned SettleCycles = 2;
 
   typedef enum logic [1:0] {
     HalfFree,
@@ -121,27 +118,6 @@ module ev_seq_dec #(
     ArrayComputing,
     ArrayComputed
   } array_e;
-
-  typedef enum logic [4:0] {
-    CmpIdle,
-    CmpFwdLook,
-    CmpFwdAct,
-    CmpFwdWait,
-    CmpSyndrome,
-    CmpScale,
-    CmpCheck,
-    CmpJudge,
-    CmpBackLook,
-    CmpBackAct,
-    CmpBackWait,
-    CmpDrain,
-    CmpSolve,
-    CmpKes,
-    CmpRoots,
-    CmpSettle,
-    CmpRebuild,
-    CmpReload
-  } cmp_e;
 
   // Stripe and halves
   logic built_q;
@@ -162,82 +138,35 @@ module ev_seq_dec #(
   write_cmd_t write_q;
   logic [TagWidth-1:0] write_tag_q;
   logic write_busy_q;
-  logic fail_q;
   ev_pkg::loc_op_e loc_op_q;
   logic [IndexWidth-1:0] loc_degree_q;
-  logic kes_valid_q;
-  logic own_kes_q;
-  logic [7:0] solves_q;
-  logic [7:0] limit_q;
-  logic [ColWidth-1:0] fail_col_q;
 
-  // Tile program
-  cmp_e cmp_q;
-  logic [RowWidth-1:0] chunk_q;
-  logic pbuf_started_q;
-  logic [1:0] settle_q;
-  logic xf_valid_q;
-  logic xf_forward_q;
-  ev_pkg::xf_src_e xf_src_q;
-  ev_pkg::xf_dst_e xf_dst_q;
-  logic xf_work_spad_q;
-  logic [SymWidth-1:0] xf_beta_q;
-  logic [RowWidth-1:0] xf_row_base_q;
-  logic xf_mask_first_q;
-  logic xf_scale_q;
-  ev_pkg::fix_mode_e xf_fix_mode_q;
-  logic fix_clear_q;
-
-  logic has_bad;
-  logic has_live;
   logic refresh;
-  logic [7:0] floor_limit;
-
-  ev_seq_chunks #(
-      .Cfg(Cfg)
-  ) u_chunks (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .refresh_i(refresh),
-      .n_i(n_i),
-      .bad_rows_i(bad_rows_i),
-      .lg_t_i(lg_t_i),
-      .chunk_i(chunk_q),
-      .has_bad_o(has_bad),
-      .has_live_o(has_live)
-  );
 
   // Geometry
   logic [ColWidth-1:0] load_width;
   logic [ColWidth-1:0] array_width;
-  logic [SymWidth-1:0] beta_star;
-  logic [SymWidth-1:0] chunk_point;
-  logic [RowWidth-1:0] chunk_row;
-  logic last_chunk;
 
   assign load_width  = (load_tile_q == last_tile_i) ? last_width_i : (ColWidth'(1) << lg_tile_i);
   assign array_width = (array_tile_q == last_tile_i) ? last_width_i : (ColWidth'(1) << lg_tile_i);
-  assign beta_star   = SymWidth'(1) << lg_n_i;
-  assign chunk_row   = chunk_q << lg_t_i;
-  assign chunk_point = SymWidth'(chunk_row);
-  assign last_chunk  = (IndexWidth'(chunk_q) == last_chunk_i);
 
   // Handshakes
   logic load_handshake;
   logic write_handshake;
   logic loc_handshake;
-  logic xf_handshake;
 
-  assign load_handshake = load_valid_q && load_ready_i;
+  assign load_handshake  = load_valid_q && load_ready_i;
   assign write_handshake = write_valid_q && write_ready_i;
-  assign loc_handshake = loc_valid_q && loc_ready_i;
-  assign xf_handshake = xf_valid_q && xf_ready_i;
+  assign loc_handshake   = loc_valid_q && loc_ready_i;
   // The locator is built at stripe start and again after every accepted solve, and the
   // live-row map is taken with it
   logic rebuild;
   logic roots;
   logic reload;
   logic first_build;
+  logic tile_idle;
+  logic tile_drain;
+  logic tile_reload;
 
   assign first_build = run_i && !build_issued_q && !loc_valid_q;
   assign refresh = first_build || rebuild;
@@ -246,9 +175,70 @@ module ev_seq_dec #(
   // computed tile that has to go out), with no DMA traffic on the DMA half
   logic swap;
 
-  assign swap = run_i && built_q && (array_q != ArrayComputing) && (cmp_q == CmpIdle) &&
+  assign swap = run_i && built_q && (array_q != ArrayComputing) && tile_idle &&
       passes_idle_i && !write_busy_q && !load_valid_q && (dma_q != HalfLoading) &&
       ((dma_q == HalfFull) || (array_q == ArrayComputed));
+
+  // Tile program
+  ev_seq_dec_tile #(
+      .Cfg(Cfg),
+      .kes_cmd_t(kes_cmd_t)
+  ) u_tile (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(start_i),
+      .run_i(run_i),
+      .n_i(n_i),
+      .lg_t_i(lg_t_i),
+      .lg_n_i(lg_n_i),
+      .last_chunk_i(last_chunk_i),
+      .bad_rows_i(bad_rows_i),
+      .bad_count_i(bad_count_i),
+      .repair_i(repair_i),
+      .solve_limit_i(solve_limit_i),
+      .first_build_i(first_build),
+      .refresh_i(refresh),
+      .begin_i(swap && dma_q == HalfFull),
+      .array_width_i(array_width),
+      .write_busy_i(write_busy_q),
+      .reload_i(reload),
+      .idle_o(tile_idle),
+      .drain_o(tile_drain),
+      .rebuild_o(rebuild),
+      .roots_o(roots),
+      .reload_o(tile_reload),
+      .xf_valid_o(xf_valid_o),
+      .xf_ready_i(xf_ready_i),
+      .xf_forward_o(xf_forward_o),
+      .xf_src_o(xf_src_o),
+      .xf_dst_o(xf_dst_o),
+      .xf_work_spad_o(xf_work_spad_o),
+      .xf_beta_o(xf_beta_o),
+      .xf_row_base_o(xf_row_base_o),
+      .xf_mask_first_o(xf_mask_first_o),
+      .xf_scale_o(xf_scale_o),
+      .xf_fix_mode_o(xf_fix_mode_o),
+      .passes_idle_i(passes_idle_i),
+      .loc_done_valid_i(loc_done_valid_i),
+      .loc_fail_i(loc_fail_i),
+      .loc_new_roots_i(loc_new_roots_i),
+      .kes_valid_o(kes_valid_o),
+      .kes_ready_i(kes_ready_i),
+      .kes_o(kes_o),
+      .kes_done_valid_i(kes_done_valid_i),
+      .kes_fail_i(kes_fail_i),
+      .own_kes_o(own_kes_o),
+      .solving_o(solving_o),
+      .coef_start_o(coef_start_o),
+      .coef_col_o(coef_col_o),
+      .coef_busy_i(coef_busy_i),
+      .solves_o(solves_o),
+      .fix_clear_o(fix_clear_o),
+      .fix_busy_i(fix_busy_i),
+      .fix_fail_i(fix_fail_i),
+      .fix_first_col_i(fix_first_col_i),
+      .fail_o(fail_o)
+  );
 
   // Commands
   load_cmd_t  next_load;
@@ -294,12 +284,6 @@ module ev_seq_dec #(
     loc_o.degree = loc_degree_q;
   end
 
-  always_comb begin
-    kes_o = '0;
-    kes_o.lg_t = lg_t_i;
-    kes_o.lg_n = lg_n_i;
-    kes_o.erasures = bad_count_i;
-  end
 
   // Stripe state, loads and write-outs
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -392,8 +376,7 @@ module ev_seq_dec #(
         end else begin
           array_q <= ArrayEmpty;
         end
-      end else if (array_q == ArrayComputing && cmp_q == CmpDrain && passes_idle_i &&
-                   !fix_busy_i) begin
+      end else if (array_q == ArrayComputing && tile_drain && passes_idle_i && !fix_busy_i) begin
         array_q <= ArrayComputed;
       end else if (reload) begin
         array_q <= ArrayEmpty;
@@ -407,302 +390,20 @@ module ev_seq_dec #(
     end
   end
 
-  // Tile program
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmp_q <= CmpIdle;
-      chunk_q <= '0;
-      pbuf_started_q <= 1'b0;
-      settle_q <= '0;
-      xf_valid_q <= 1'b0;
-      xf_forward_q <= 1'b0;
-      xf_src_q <= ev_pkg::XfSrcSpad;
-      xf_dst_q <= ev_pkg::XfDstPbuf;
-      xf_work_spad_q <= 1'b0;
-      xf_beta_q <= '0;
-      xf_row_base_q <= '0;
-      xf_mask_first_q <= 1'b0;
-      xf_scale_q <= 1'b0;
-      xf_fix_mode_q <= ev_pkg::FixOff;
-      fix_clear_q <= 1'b0;
-      fail_q <= 1'b0;
-      kes_valid_q <= 1'b0;
-      own_kes_q <= 1'b0;
-      solves_q <= '0;
-      limit_q <= '0;
-      fail_col_q <= '0;
-    end else if (start_i) begin
-      cmp_q <= CmpIdle;
-      xf_valid_q <= 1'b0;
-      fix_clear_q <= 1'b0;
-      fail_q <= 1'b0;
-      kes_valid_q <= 1'b0;
-      own_kes_q <= 1'b0;
-      solves_q <= '0;
-    end else begin
-      // Solve limit, raised to floor((T - f) / 2) with f the shards marked erased
-      if (first_build) begin
-        limit_q <= (solve_limit_i > floor_limit) ? solve_limit_i : floor_limit;
-      end
-      // Every solve counts, including one that fails
-      if (kes_valid_q && kes_ready_i) begin
-        kes_valid_q <= 1'b0;
-        own_kes_q <= 1'b1;
-        solves_q <= solves_q + 8'd1;
-      end else if (kes_done_valid_i) begin
-        own_kes_q <= 1'b0;
-      end
-
-      fix_clear_q <= 1'b0;
-      fail_q <= 1'b0;
-      if (xf_handshake) xf_valid_q <= 1'b0;
-
-      case (cmp_q)
-        CmpIdle: begin
-          if (swap && dma_q == HalfFull) begin
-            cmp_q <= CmpFwdLook;
-            chunk_q <= '0;
-            pbuf_started_q <= 1'b0;
-          end
-        end
-
-        // Syndrome: chunk inverse transforms, bad rows masked on the first pass
-        CmpFwdLook: cmp_q <= CmpFwdAct;
-        CmpFwdAct: begin
-          if (!run_i) begin
-            cmp_q <= CmpIdle;
-          end else if (has_live) begin
-            xf_valid_q <= 1'b1;
-            xf_forward_q <= 1'b0;
-            xf_src_q <= ev_pkg::XfSrcSpad;
-            xf_dst_q <= pbuf_started_q ? ev_pkg::XfDstPbufAccum : ev_pkg::XfDstPbuf;
-            xf_work_spad_q <= 1'b1;
-            xf_beta_q <= chunk_point;
-            xf_row_base_q <= chunk_row;
-            xf_mask_first_q <= 1'b1;
-            xf_scale_q <= 1'b0;
-            xf_fix_mode_q <= ev_pkg::FixOff;
-            pbuf_started_q <= 1'b1;
-            cmp_q <= CmpFwdWait;
-          end else if (last_chunk) begin
-            cmp_q <= CmpSyndrome;
-          end else begin
-            chunk_q <= chunk_q + RowWidth'(1);
-            cmp_q   <= CmpFwdLook;
-          end
-        end
-        CmpFwdWait: begin
-          if (xf_handshake) begin
-            if (last_chunk) begin
-              cmp_q <= CmpSyndrome;
-            end else begin
-              chunk_q <= chunk_q + RowWidth'(1);
-              cmp_q   <= CmpFwdLook;
-            end
-          end
-        end
-
-        // Forward transform of S at beta*, in the parity buffer
-        CmpSyndrome: begin
-          if (!run_i) begin
-            cmp_q <= CmpIdle;
-          end else if (!xf_valid_q) begin
-            xf_valid_q <= 1'b1;
-            xf_forward_q <= 1'b1;
-            xf_src_q <= ev_pkg::XfSrcPbuf;
-            xf_dst_q <= ev_pkg::XfDstPbuf;
-            xf_work_spad_q <= 1'b0;
-            xf_beta_q <= beta_star;
-            xf_row_base_q <= '0;
-            xf_mask_first_q <= 1'b0;
-            xf_scale_q <= 1'b0;
-            xf_fix_mode_q <= ev_pkg::FixOff;
-          end else if (xf_handshake) begin
-            cmp_q <= CmpScale;
-          end
-        end
-
-        // Times Lambda_B on the coset, factors from ev_loc
-        CmpScale: begin
-          if (!run_i) begin
-            cmp_q <= CmpIdle;
-          end else if (!xf_valid_q) begin
-            xf_valid_q <= 1'b1;
-            xf_forward_q <= 1'b0;
-            xf_beta_q <= '0;
-            xf_scale_q <= 1'b1;
-          end else if (xf_handshake) begin
-            cmp_q <= CmpCheck;
-          end
-        end
-
-        // Omega by the inverse transform at beta*, checked by ev_fix on its last pass
-        CmpCheck: begin
-          if (!run_i) begin
-            cmp_q <= CmpIdle;
-          end else if (!xf_valid_q) begin
-            xf_valid_q <= 1'b1;
-            xf_forward_q <= 1'b0;
-            xf_beta_q <= beta_star;
-            xf_scale_q <= 1'b0;
-            xf_fix_mode_q <= ev_pkg::FixCheck;
-            fix_clear_q <= 1'b1;
-          end else if (xf_handshake) begin
-            cmp_q <= CmpJudge;
-            settle_q <= '0;
-          end
-        end
-
-        // ev_fix holds the result once the check pass is done and its pipeline empty
-        CmpJudge: begin
-          if (passes_idle_i && settle_q != 2'(SettleCycles)) settle_q <= settle_q + 2'd1;
-          if (!run_i) begin
-            cmp_q <= CmpIdle;
-          end else if (passes_idle_i && settle_q == 2'(SettleCycles) && !fix_busy_i) begin
-            // Columns past the tile width hold stale data, so only a failing column
-            // inside the tile fails it
-            if (fix_fail_i && fix_first_col_i < array_width) begin
-              fail_col_q <= fix_first_col_i;
-              if (repair_i) begin
-                cmp_q <= CmpSolve;
-              end else begin
-                fail_q <= 1'b1;
-                cmp_q  <= CmpIdle;
-              end
-            end else begin
-              chunk_q <= '0;
-              cmp_q   <= CmpBackLook;
-            end
-          end
-        end
-
-        // Correction: forward transforms of Omega into the chunks that hold bad rows
-        CmpBackLook: cmp_q <= CmpBackAct;
-        CmpBackAct: begin
-          if (!run_i) begin
-            cmp_q <= CmpIdle;
-          end else if (has_bad) begin
-            xf_valid_q <= 1'b1;
-            xf_forward_q <= 1'b1;
-            xf_src_q <= ev_pkg::XfSrcPbuf;
-            xf_dst_q <= ev_pkg::XfDstSpad;
-            xf_work_spad_q <= 1'b1;
-            xf_beta_q <= chunk_point;
-            xf_row_base_q <= chunk_row;
-            xf_mask_first_q <= 1'b0;
-            xf_scale_q <= 1'b0;
-            xf_fix_mode_q <= ev_pkg::FixForney;
-            cmp_q <= CmpBackWait;
-          end else if (last_chunk) begin
-            cmp_q <= CmpDrain;
-          end else begin
-            chunk_q <= chunk_q + RowWidth'(1);
-            cmp_q   <= CmpBackLook;
-          end
-        end
-        CmpBackWait: begin
-          if (xf_handshake) begin
-            if (last_chunk) begin
-              cmp_q <= CmpDrain;
-            end else begin
-              chunk_q <= chunk_q + RowWidth'(1);
-              cmp_q   <= CmpBackLook;
-            end
-          end
-        end
-
-        CmpDrain: if (passes_idle_i && !fix_busy_i) cmp_q <= CmpIdle;
-
-        // Solve of the first failing column. Marks may only come once the write-out of the
-        // tile before has read its rows, because that tile passed without the new shards.
-        CmpSolve: begin
-          if (!run_i) begin
-            cmp_q <= CmpIdle;
-          end else if (solves_q == limit_q) begin
-            fail_q <= 1'b1;
-            cmp_q  <= CmpIdle;
-          end else if (!write_busy_q && !coef_busy_i) begin
-            kes_valid_q <= 1'b1;
-            cmp_q <= CmpKes;
-          end
-        end
-        // ev_kes holds a successful solve's t_i until ev_loc takes it, so LocRoots follows
-        // even when the job has stopped meanwhile
-        CmpKes: begin
-          if (kes_done_valid_i) begin
-            if (kes_fail_i) begin
-              fail_q <= run_i;
-              cmp_q  <= CmpIdle;
-            end else begin
-              cmp_q <= CmpRoots;
-            end
-          end
-        end
-        CmpRoots: begin
-          if (loc_done_valid_i) begin
-            if (!run_i) begin
-              cmp_q <= CmpIdle;
-            end else if (loc_fail_i || loc_new_roots_i == '0) begin
-              fail_q <= 1'b1;
-              cmp_q  <= CmpIdle;
-            end else begin
-              settle_q <= '0;
-              cmp_q <= CmpSettle;
-            end
-          end
-        end
-
-        // ev_rdma shows the marks in the bad set a few cycles after the last one
-        CmpSettle: begin
-          settle_q <= settle_q + 2'd1;
-          if (settle_q == 2'd3) cmp_q <= CmpRebuild;
-        end
-        CmpRebuild: begin
-          if (loc_done_valid_i) cmp_q <= run_i ? CmpReload : CmpIdle;
-        end
-        CmpReload: begin
-          if (!run_i || reload) cmp_q <= CmpIdle;
-        end
-
-        default: cmp_q <= CmpIdle;
-      endcase
-    end
-  end
-
   assign load_valid_o = load_valid_q;
   assign load_o = load_q;
   assign write_valid_o = write_valid_q;
   assign write_o = write_q;
   assign array_half_o = array_half_q;
-  assign xf_valid_o = xf_valid_q;
-  assign xf_forward_o = xf_forward_q;
-  assign xf_src_o = xf_src_q;
-  assign xf_dst_o = xf_dst_q;
-  assign xf_work_spad_o = xf_work_spad_q;
-  assign xf_beta_o = xf_beta_q;
-  assign xf_row_base_o = xf_row_base_q;
-  assign xf_mask_first_o = xf_mask_first_q;
-  assign xf_scale_o = xf_scale_q;
-  assign xf_fix_mode_o = xf_fix_mode_q;
   assign xf_col_count_o = array_width;
-  assign rebuild = (cmp_q == CmpSettle) && (settle_q == 2'd3) && run_i;
-  assign roots = (cmp_q == CmpKes) && kes_done_valid_i && !kes_fail_i;
-  assign reload = (cmp_q == CmpReload) && run_i && (dma_q != HalfLoading) && !load_valid_q &&
+  assign reload = tile_reload && run_i && (dma_q != HalfLoading) && !load_valid_q &&
       !write_busy_q && passes_idle_i;
-  assign floor_limit = 8'(((IndexWidth'(1) << lg_t_i) - bad_count_i) >> 1);
-  assign kes_valid_o = kes_valid_q;
-  assign own_kes_o = own_kes_q || kes_valid_q;
-  assign coef_start_o = kes_valid_q && kes_ready_i;
-  assign coef_col_o = fail_col_q;
-  assign solves_o = solves_q;
   assign loc_valid_o = loc_valid_q;
   assign own_loc_o = own_loc_q || loc_valid_q;
-  assign fix_clear_o = fix_clear_q;
-  assign offering_o = load_valid_q || write_valid_q || loc_valid_q || kes_valid_q;
-  assign busy_o = own_loc_q || loc_valid_q || own_kes_q || kes_valid_q;
-  assign fail_o = fail_q;
+  assign offering_o = load_valid_q || write_valid_q || loc_valid_q || kes_valid_o;
+  assign busy_o = own_loc_q || loc_valid_q || own_kes_o;
   assign done_o = run_i && built_q && !loads_left_q && (dma_q == HalfFree) &&
-      (array_q == ArrayEmpty) && (cmp_q == CmpIdle) && !write_busy_q && !load_valid_q &&
+      (array_q == ArrayEmpty) && tile_idle && !write_busy_q && !load_valid_q &&
       passes_idle_i;
 
   // Assertions

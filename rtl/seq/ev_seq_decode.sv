@@ -147,8 +147,8 @@ module ev_seq_decode #(
     end
   end
 
-  // A tile row pitch is at most 2^15 columns, because lg_cols has four bits. An ENCODE or
-  // VERIFY tile of T rows fills the parity buffer, a decode tile of N rows fills a half, and
+  // A tile row pitch is at most 2^15 columns, because lg_cols has four bits. An ENCODE tile
+  // of T rows fills the parity buffer, a decode or VERIFY tile of N rows fills a half, and
   // a DELTA tile leaves rows T and T + 1 of a half free for the new and the old data.
   logic [4:0] lg_encode;
   logic [4:0] lg_decode;
@@ -162,7 +162,7 @@ module ev_seq_decode #(
     lg_delta   = 5'(LgHalf) - delta_rows;
     if (lg_delta > lg_encode) lg_delta = lg_encode;
     case (fields_q.opcode)
-      8'(ev_pkg::OpRecover), 8'(ev_pkg::OpRepair):
+      8'(ev_pkg::OpRecover), 8'(ev_pkg::OpRepair), 8'(ev_pkg::OpVerify):
       lg_tile = (lg_decode > 5'(MaxLgTile)) ? 4'(MaxLgTile) : 4'(lg_decode);
       8'(ev_pkg::OpDelta): lg_tile = (lg_delta > 5'(MaxLgTile)) ? 4'(MaxLgTile) : 4'(lg_delta);
       default: lg_tile = (lg_encode > 5'(MaxLgTile)) ? 4'(MaxLgTile) : 4'(lg_encode);

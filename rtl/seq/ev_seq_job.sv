@@ -35,6 +35,7 @@ module ev_seq_job #(
     input  logic [            IndexWidth-1:0] n_i,
     input  logic [                       3:0] lg_t_i,
     input  logic                              decode_job_i,
+    input  logic                              report_bad_i,
     input  logic [            IndexWidth-1:0] bad_count_i,
 
     // Job broadcast
@@ -59,6 +60,8 @@ module ev_seq_job #(
     input logic engine_fail_i,
     input logic engine_busy_i,
     input logic [7:0] solves_i,
+    input logic mismatch_i,
+    input logic unlocated_i,
     input logic passes_idle_i,
 
     // DMA state
@@ -106,6 +109,7 @@ module ev_seq_job #(
   logic [1:0] count_wait_q;
   logic [IndexWidth-1:0] bad_count_q;
   logic [7:0] solves_q;
+  logic unlocated_q;
 
   // First error or abort of the running job
   logic load_error;
@@ -214,6 +218,7 @@ module ev_seq_job #(
       count_wait_q <= '0;
       bad_count_q <= '0;
       solves_q <= '0;
+      unlocated_q <= 1'b0;
     end else begin
       state_q <= state_d;
       ready_q <= (state_d == StIdle);
@@ -232,6 +237,7 @@ module ev_seq_job #(
       if (state_q == StStatus && write_done_valid_i) status_write_error_q <= write_error_i;
       if (state_q == StDecode && state_d == StEnd) status_q <= ev_pkg::CplInvalid;
       if (state_q == StCount && state_d == StDrain) status_q <= ev_pkg::CplInvalid;
+      if (state_q == StRun && state_d == StDrain && mismatch_i) status_q <= ev_pkg::CplMismatch;
       count_wait_q <= (state_q == StCount) ? count_wait_q + 2'd1 : '0;
 
       // Pointer list command
@@ -251,8 +257,9 @@ module ev_seq_job #(
         end_valid_q <= 1'b1;
         data_written_q <= (state_q != StDecode) && wdma_data_written_i;
         solves_q <= (state_q != StDecode && status_q != ev_pkg::CplInvalid) ? solves_i : '0;
-        bad_count_q <= (decode_job_i && status_q != ev_pkg::CplInvalid && state_q != StDecode) ?
+        bad_count_q <= (report_bad_i && status_q != ev_pkg::CplInvalid && state_q != StDecode) ?
             bad_count_i : '0;
+        unlocated_q <= (state_q != StDecode && status_q != ev_pkg::CplInvalid) && unlocated_i;
       end else if (job_end_ready_i) begin
         end_valid_q <= 1'b0;
       end
@@ -276,6 +283,7 @@ module ev_seq_job #(
     job_end_o.bad_count = bad_count_q;
     job_end_o.solves = solves_q;
     job_end_o.data_written = data_written_q;
+    job_end_o.unlocated = unlocated_q;
     job_end_o.status_write_error = status_write_error_q;
   end
 

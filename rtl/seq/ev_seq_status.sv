@@ -23,6 +23,7 @@ module ev_seq_status #(
 
     // Bad set of a decode job, and whether its rows count as rebuilt
     input logic            decode_i,
+    input logic            verify_i,
     input logic            rebuilt_i,
     input logic [Rows-1:0] bad_rows_i,
     input logic [Rows-1:0] located_rows_i,
@@ -71,6 +72,8 @@ module ev_seq_status #(
 
   always_comb begin
     if (recorded_q && list_q == index_q) byte_code = code_q;
+    else if (verify_i)
+      byte_code = located_rows_i[RowWidth'(position_q)] ? ev_pkg::ShardLocated : ev_pkg::ShardOk;
     else if (!bad_rows_i[RowWidth'(position_q)]) byte_code = ev_pkg::ShardOk;
     else if (!rebuilt_i) byte_code = ev_pkg::ShardUnrecovered;
     else if (located_rows_i[RowWidth'(position_q)]) byte_code = ev_pkg::ShardLocated;

@@ -34,6 +34,9 @@ module ev_top #(
 
   localparam int unsigned Rows = 1 << Cfg.lg_n_max;
   localparam int unsigned FixLatency = 3;
+  // Beats of one row that ev_xform sends back to back and ev_wdma writes as one burst: a whole
+  // tile row of 1,024 columns at the default build
+  localparam int unsigned XformRunBeats = (Cfg.half_symbols >= 65536) ? 32 : 8;
 
   // Reset. The port gating below and the assertions read the synchronized reset as data.
   /* verilator lint_off SYNCASYNCNET */
@@ -212,6 +215,7 @@ module ev_top #(
   logic fix_busy;
   logic loc_busy;
   logic kes_busy;
+  logic kes_stop;
 
   // Bad set from ev_rdma, marks from ev_loc
   logic [Rows-1:0] bad_rows;
@@ -312,6 +316,7 @@ module ev_top #(
       .kes_cmd_o(kes_cmd),
       .kes_done_valid_i(kes_done_valid),
       .kes_done_i(kes_done),
+      .kes_stop_o(kes_stop),
       .kes_coef_valid_o(kes_coef_valid),
       .kes_coef_ready_i(kes_coef_ready),
       .kes_coef_o(kes_coef),
@@ -396,6 +401,7 @@ module ev_top #(
 
   ev_wdma #(
       .Cfg(Cfg),
+      .XformRunBeats(XformRunBeats),
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t),
       .write_cmd_t(write_cmd_t),
@@ -506,6 +512,7 @@ module ev_top #(
       .SpadWriteLatency(ev_pkg::SpadWriteLatency + FixLatency),
       .BufReadLatency(ev_pkg::SpadReadLatency),
       .BufWriteLatency(ev_pkg::SpadWriteLatency),
+      .XformRunBeats(XformRunBeats),
       .arr_req_t(arr_req_t),
       .arr_rsp_t(arr_rsp_t),
       .row_beat_t(row_beat_t),
@@ -628,6 +635,7 @@ module ev_top #(
       .cmd_valid_i(kes_cmd_valid),
       .cmd_ready_o(kes_cmd_ready),
       .cmd_i(kes_cmd),
+      .stop_i(kes_stop),
       .coef_valid_i(kes_coef_valid),
       .coef_ready_o(kes_coef_ready),
       .coef_i(kes_coef),
@@ -668,7 +676,8 @@ module ev_top #(
         loc_pass_valid || kes_pass_valid || pbuf_req_valid;
     unit_active[ev_pkg::GateLoc] = loc_busy || loc_cmd_valid || loc_coef_valid ||
         scale_req_valid || forney_req_valid || loc_buf_req_valid;
-    unit_active[ev_pkg::GateKes] = kes_busy || kes_cmd_valid || kes_coef_valid || kes_buf_req_valid;
+    unit_active[ev_pkg::GateKes] = kes_busy || kes_cmd_valid || kes_coef_valid ||
+        kes_buf_req_valid || kes_stop;
     unit_active[ev_pkg::GateFix] = fix_busy || xf_spad_req_valid || pbuf_req_valid || fix_clear;
   end
 

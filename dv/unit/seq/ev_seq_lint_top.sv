@@ -109,6 +109,7 @@ module ev_seq_lint_top #(
   logic kes_coef_last;
   fix_cfg_t fix_cfg;
   logic fix_clear;
+  logic kes_stop;
 
   assign loc_pass = pass_t'(decode_bits_i[255:0]);
   assign kes_pass = pass_t'(decode_bits_i[511:256]);
@@ -141,7 +142,8 @@ module ev_seq_lint_top #(
         kes_coef,
         kes_coef_last,
         fix_cfg,
-        fix_clear
+        fix_clear,
+        kes_stop
       });
 
   ev_seq #(
@@ -228,6 +230,7 @@ module ev_seq_lint_top #(
       .kes_cmd_o(kes_cmd),
       .kes_done_valid_i(decode_bits_i[16005]),
       .kes_done_i(kes_done),
+      .kes_stop_o(kes_stop),
       .kes_coef_valid_o(kes_coef_valid),
       .kes_coef_ready_i(decode_bits_i[16006]),
       .kes_coef_o(kes_coef),

@@ -171,6 +171,7 @@ module ev_seq_tb;
       .kes_cmd_o(kes_cmd),
       .kes_done_valid_i(1'b0),
       .kes_done_i('0),
+      .kes_stop_o(),
       .kes_coef_valid_o(kes_coef_valid),
       .kes_coef_ready_i(1'b1),
       .kes_coef_o(kes_coef),
