@@ -30,10 +30,12 @@ failed. A run that crashes, times out or does not print that line fails.
        every channel, responses reordered across IDs and interleaved but never
        reordered within one ID, and SLVERR or DECERR on chosen address ranges. It
        checks the manager's side: INCR bursts of full 64-byte beats, aligned reads,
-       no burst across 4 KiB, the fixed attributes, WLAST on the last beat, no WSTRB
-       below the start address, VALID held with a stable payload until READY, at most
-       64 reads and 32 writes outstanding, and nothing valid or ready during reset.
-       Reset drops every transfer in flight and keeps the stored bytes.
+       no burst longer than 64 beats or across 4 KiB, the fixed attributes, WLAST on
+       exactly the last beat (checked beat by beat once the AW is known, and by count
+       when the AW comes late), no WSTRB below the start address, VALID held with a
+       stable payload until READY, at most 64 reads and 32 writes outstanding, and
+       nothing valid or ready during reset. It counts write bursts by length. Reset
+       drops every transfer in flight and keeps the stored bytes.
    * - ``ev_axil_driver``
      - Register accesses with AW and W in random order and random BREADY and RREADY,
        and a monitor of the engine's side of the port.
@@ -55,7 +57,9 @@ failed. A run that crashes, times out or does not print that line fails.
      - Watches the bus through the memory. Every read must fall in a ring or in an
        input of a job in flight. Every written byte must belong to an output of a job
        in flight and equal the predicted value, or to its status array, or to the
-       completion ring. Each record is checked when it lands.
+       completion ring. Each record is checked when it lands. Its write check
+       (``ev_write_check``) takes every write burst whole and keeps the burst
+       statistics of shard writes for the tests.
 
 Expected values are computed when a job is submitted, so a test submits a job that
 reads another job's output only after that job's record has been seen.
@@ -78,6 +82,12 @@ Checks made on every job
   write it afterwards.
 * A systematic shard is never written (ENCODE, DELTA and VERIFY write no data
   shard, RECOVER and REPAIR only the shards they rebuild).
+* Every write burst strobes at least one byte and lands in exactly one buffer: one
+  output shard of a job in flight, one job's status array, or one completion record
+  slot. The buffer is the one that holds the first strobed byte, and every other
+  strobed byte of the burst must lie inside it, so a burst that runs from one shard
+  into the next, or a record write that spills into the next slot, fails even when
+  the bytes themselves are right.
 * The status array is written after the last shard write, and only with STATUS_EN.
 * A job stopped by an error or an abort may leave some outputs unwritten, but every
   byte that it did write must equal the predicted value, and nothing is written into
@@ -311,6 +321,17 @@ its net is declared in ev_top, and a test that needs a missing probe fails.
        than 16 cycles apart) and over the whole write span, the mean burst length and
        the number of bursts of each length.
      -
+   * - ``host_write_bursts``
+     - ENCODE (1024, 960) with 4 KiB shards, the parity shards on page boundaries, then
+       RECOVER (256, 192) with 4 KiB shards at 64-byte alignment and 64 of them
+       erased, both with memory latency of 300 to 400 cycles and no backpressure. For
+       each write-out it prints the mean shard write burst, the bursts of each length,
+       and the write beats per cycle over the write-out of each tile (first to last
+       shard beat of the tile, summed over the tiles). It fails when a write-out's mean
+       burst is below the mean that one burst per row segment and 4 KiB page gives (see
+       Measured targets). It first runs the write check on made-up bursts, one clean
+       and three faulty, and fails if the check misses one.
+     -
 
 Decode-job tests
 ~~~~~~~~~~~~~~~~
@@ -334,7 +355,16 @@ list was counted.
 
 Where a test plants the bad shards itself, it also checks the outcome against what
 it planted, independently of the model: the suspects of VERIFY within the bound, and
-the ERASED and LOCATED shards and the bad-shard count of REPAIR within the bound.
+the ERASED and LOCATED shards and the bad-shard count of REPAIR within the bound. A
+VERIFY test also checks that the model finds exactly the planted shards there, so
+that a wrong stimulus shows as such and not as a design fault.
+
+VERIFY takes the failing columns in stripe order, as the model's ``verify()`` does,
+so the record is compared with the model in full: status, suspect count, solves and
+UNLOCATED, also beyond the bound. The status array must hold LOCATED for every
+suspect and OK elsewhere. A listener on the memory records every write burst, and a
+VERIFY test fails when any burst touches a line of one of its shards, whatever the
+strobes.
 
 .. list-table::
    :header-rows: 1
@@ -420,18 +450,41 @@ the ERASED and LOCATED shards and the bad-shard count of REPAIR within the bound
      - stopped DELTA reports DATA_WRITTEN
    * - ``verify``
      - Clean (64, 48) and (1024, 960) stripes, the latter with 4 KiB shards at random
-       offsets (OK). (1024, 960) with shard 3 wrong only at symbol 0 and shard 9
-       only at symbol 1 (suspects exactly 3 and 9), a bad parity symbol, and
-       (4096, 2048) with one bad symbol.
+       offsets, and a clean (16, 8) without STATUS_EN (OK, no suspects, no solve).
+       (1024, 960) with shard 3 wrong only at symbol 0 and shard 9 only at symbol 1
+       (suspects exactly 3 and 9), a bad parity symbol, (4096, 2048) with one bad
+       symbol, and three bad shards of (64, 48) without STATUS_EN (MISMATCH, no status
+       array). Erased marks, which VERIFY ignores: (64, 48) with three shards marked,
+       one of them bad, and one bad shard unmarked (suspects exactly the two bad
+       ones), and a clean (24, 16) with two marks (OK).
      - VERIFY on (4096, 2048) with one bad symbol
    * - ``verify_bound``
      - Within min(n - k, 256)/2: eight bad shards over four columns of (64, 48), 32
        bad shards wrong in every column of (200, 136), and at n - k = 512 both 128
        bad shards in one column and 100 over four columns. The suspects must be
-       exactly the planted shards, without UNLOCATED. Beyond it, 9, 13 and 17 bad
-       shards in one column of (64, 48) and 140 at n - k = 512, where the model
-       gives status, suspects and UNLOCATED.
+       exactly the planted shards, without UNLOCATED. Beyond it, where the model gives
+       status, suspects, solves and UNLOCATED: 9, 13 and 17 bad shards in one column of
+       (64, 48) and 140 at n - k = 512, then on (64, 48) six and six bad shards in two
+       columns, eleven in one column and two in another, and ten over the first six
+       columns, and six bad shards in every column of (24, 16). The log lists each
+       outcome beside the model's.
      - only the first failing column located
+   * - ``verify_random``
+     - Codes (16, 8), (24, 16), (64, 48), (100, 68), (128, 96), (200, 136),
+       (1024, 768) and (1024, 512), each that the build takes, with one stripe per
+       spread of the bad symbols: all bad shards in one column, each in one to three
+       columns, each in every column of a tile, and each in one column of a random
+       tile of a stripe two to three tiles long. The bad shards are random, within
+       min(n - k, 256)/2 and on it for about half the stripes. Every failing column
+       costs a check or a solve, and a long stripe a load per tile, so the larger
+       codes get fewer: 16 bad shards in one column or a tile for the 1,024-shard
+       codes, over scattered columns 8 from (100, 68) to (200, 136) and 4 for the
+       1,024-shard codes, the several-tile spread only on (16, 8), (24, 16),
+       (128, 96) and (1024, 768), and (1024, 512) only in one column and a tile.
+       Shards are at random offsets for half of the stripes, STATUS_EN is off for a
+       quarter, 60 % backpressure. The suspects must be exactly the planted shards.
+       The test also runs in the configuration sweep, which gives it m = 8.
+     -
    * - ``repair``
      - (64, 48) with two erasures and seven bad shards in seven columns
        (2e + f = n - k), solve limit 1. (32, 24) with two bad shards in different
@@ -460,18 +513,30 @@ the ERASED and LOCATED shards and the bad-shard count of REPAIR within the bound
        so B grows while tile 2 is prefetched and tile 0's rows are still in flight.
      - B growing while the next tile is prefetched; a located shard reloaded
    * - ``repair_stop``
-     - (1024, 768) with 2-byte shards and 128 bad shards in the one column, so the
-       job is nearly all one solve. Aborted 30,000 cycles after its inputs are in
-       (ABORTED without DATA_WRITTEN), then reset at the same point, then a REPAIR
-       with six bad shards after reprogramming.
+     - (1024, 768) with 2-byte shards and 128 bad shards in the one column, so that
+       the job is nearly all one solve. The test waits until ev_kes has been active
+       for 2,000 cycles in a row, then aborts the queue, once at that point and once
+       30,000 cycles later. Each abort must be acknowledged within 20,000 cycles of the
+       ABORT write (the figure is printed as a MEASURE line, with the cycles until
+       ev_kes went idle), the job completes ABORTED with nothing written and no bad
+       shard, and no write burst follows its record. A REPAIR with six bad shards,
+       waiting in the ring behind the aborted job, must then be corrected. Last, a
+       reset 10,000 cycles into a solve, after which nothing is written until a new
+       REPAIR is submitted and corrected.
+     -
+   * - ``verify_stop``
+     - The same steps for VERIFY, on the same stripe shape with 128 bad shards in the
+       one column, and a VERIFY with six bad shards after each stop, whose suspects
+       must be exactly those six.
      -
 
 Cover points
 ------------
 
-These are the situations the tests are meant to reach. Until the coverage flow is
-in place, each is reached by construction in the named test, and the scoreboard's
-counters and the test's own checks show it in the log.
+These are the situations the tests are meant to reach. Each is reached by
+construction in the named test, and the scoreboard's counters and the test's own
+checks show it in the log. The line and toggle coverage of the design is measured
+separately (see Coverage), and no cover point is collected from it.
 
 .. list-table::
    :header-rows: 1
@@ -555,6 +620,9 @@ counters and the test's own checks show it in the log.
    * - Reset while quiesced and while a request is being accepted
      - ``power_reset``
      - Q-channel state and the first register write after reset
+   * - Write-out row segment split at a 4 KiB page
+     - ``host_write_bursts``
+     - burst lengths printed for the RECOVER write-out
 
 Measured targets
 ----------------
@@ -590,10 +658,29 @@ cycles. Both are rules of the host interface, so a miss also fails the test.
 ``encode_perf`` workload. These two have no target. They pass or fail on correctness
 alone and are there to compare designs, and their figures are in the README.
 
+``host_write_bursts`` holds each write-out to one burst per row of the tile, cut only
+at 4 KiB pages. The row of a tile is given by the tile sizes of the specification
+(Storage and the bank map): an ENCODE tile is T rows by ``pbuf_symbols`` / T columns
+and a decode tile N rows by ``half_symbols`` / N columns. From the job's shard
+addresses the test counts the bursts and beats that one burst per row segment and page
+gives, and the mean burst of the write-out must reach that mean. For the ENCODE job a
+parity row of a tile is 1,024 symbols, 2,048 bytes, so the target is 32 beats. For
+the RECOVER job a row is 512 symbols, and with its shards at 64-byte alignment some
+rows cross a page, which gives 12.96 beats. The write-out beats per cycle are printed
+without a target.
+
+With ``XformRunBeats`` at 32 the ENCODE write-out leaves in 128 bursts of 32 beats
+(mean 32.00) at 0.356 write beats per cycle over the write-out of its two tiles, and
+the RECOVER write-out meets its 12.96 beats at 0.542 beats per cycle. With single
+beats from ev_xform the ENCODE write-out was 4,096 bursts of one beat at 0.092 beats
+per cycle (``make tb-test-host_write_bursts``).
+
 The counters and the power probes are the only internal signals the testbench reads:
 ``u_spad``'s ``count_arr_reads_o`` and ``count_dma_reads_o``, ``u_seq``'s
 ``count_pbuf_reads_o``, and ev_top's ``gate_en`` and ``unit_active``. A build without
-the counters (``EV_TB_NO_PROBES``) fails ``encode_perf``.
+the counters (``EV_TB_NO_PROBES``) fails ``encode_perf``. ``repair_stop`` and
+``verify_stop`` read the ev_kes bit of ``unit_active`` to find a solve, and fail in a
+build without that probe.
 
 Configuration sweep
 -------------------
@@ -614,7 +701,8 @@ build's largest lg N. Every test checks that ``BUILD`` reports the configured m,
 lanes and largest lg N.
 
 Each point runs ``invalid_desc``, which includes a descriptor one shard past the
-build's largest N, and ``encode_sweep``. The latter submits eight ENCODE jobs, one per
+build's largest N, ``verify_random`` with the codes that fit the build, and
+``encode_sweep``. The latter submits eight ENCODE jobs, one per
 queue, with 70 % backpressure. Their shapes follow the build's largest N (written N
 here), and a chunk tile is ``pbuf_symbols`` / T columns:
 
@@ -661,7 +749,7 @@ here), and a chunk tile is ``pbuf_symbols`` / T columns:
 
 The points are m = 16 with 4, 8, 16 and 32 lanes and a largest lg N of 6 to 12, and
 m = 8 with the same lanes and a largest lg N of 6 and 7 (lg N is at most m - 1). That
-is 36 points and 72 runs. ``make sweep`` runs them all, with the builds in parallel
+is 36 points and 108 runs. ``make sweep`` runs them all, with the builds in parallel
 under ``make -j``, and is not part of ``make test``. A point is named like
 ``m16-l32-g9`` and keeps its build and logs in ``build/sweep/<point>``. ``make
 sweep-ci`` is part of ``make test`` and runs three points:
@@ -694,6 +782,122 @@ sweep-ci`` is part of ``make test`` and runs three points:
 Both targets list every failing run and fail. The known-failures list applies to
 sweep runs too, with names such as ``sweep-m8-l4-g7-invalid_desc``.
 
+Coverage
+--------
+
+``make coverage`` measures line and toggle coverage of the design under a subset of
+the top-level tests. It is not part of ``make test``. It builds ``tb_top`` again with
+Verilator's ``--coverage-line`` and ``--coverage-toggle`` into ``build/cov`` (the
+testbench and the model are left out by ``dv/cov/cov.vlt``), runs each test of
+``COV_TESTS`` with its own coverage file, merges the files with
+``verilator_coverage`` and writes ``build/cov/report.txt``. The report gives, for
+each of ev_csr, ev_rdma, ev_wdma, ev_xform, ev_seq, ev_loc, ev_kes, ev_fix and
+ev_pwr, the line points (statement blocks and branch arms) and toggle points, how
+many were hit at least once, and the share. A point of a module with several
+instances counts as hit when any instance hit it. For ev_seq and ev_kes it also lists
+the source lines whose blocks were never reached, as runs of lines. The flow fails
+when a run fails or leaves no coverage file or an empty one, when the merged file is
+empty or cannot be parsed, and when a unit has no line or no toggle points.
+``COV_TESTS`` can be set on the command line to measure another subset.
+
+The default subset has 33 tests: ``host_write_bursts``, ``encode_shapes``,
+``encode_random``, ``unaligned_page``, ``zero_chunks``, ``all_queues``,
+``irq_coalesce``, ``abort_busy``, ``abort_prefetched``, ``read_error``,
+``write_error``, ``fetch_error``, ``reset_traffic``, ``invalid_desc``,
+``global_halt``, ``register_rules``, ``delta``, ``delta_errors``, ``verify``,
+``verify_bound``, ``recover``, ``recover_errors``, ``recover_abort``,
+``recover_invalid``, ``repair``, ``repair_limit``, ``repair_beyond`` and six power
+tests (all but ``power_race``). The long runs (``encode_perf``, ``recover_perf``,
+``repair_random``) and the stop tests of a solve are left out. On the shared
+eight-core machine the coverage build took about 12 minutes and the runs 18 minutes
+at ``-j2``.
+
+The figures below were measured with ``make coverage`` on a working tree that runs
+VERIFY and has ``XformRunBeats`` at 32, before that tree was committed, so they can
+move a little with the committed RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Unit
+     - Line points
+     - Hit
+     - Line %
+     - Toggle points
+     - Hit
+     - Toggle %
+   * - ev_csr
+     - 241
+     - 235
+     - 97.5
+     - 7,746
+     - 5,852
+     - 75.5
+   * - ev_rdma
+     - 273
+     - 254
+     - 93.0
+     - 11,196
+     - 8,926
+     - 79.7
+   * - ev_wdma
+     - 257
+     - 237
+     - 92.2
+     - 6,898
+     - 5,251
+     - 76.1
+   * - ev_xform
+     - 320
+     - 292
+     - 91.2
+     - 10,740
+     - 9,683
+     - 90.2
+   * - ev_seq
+     - 738
+     - 677
+     - 91.7
+     - 22,212
+     - 15,803
+     - 71.1
+   * - ev_loc
+     - 629
+     - 583
+     - 92.7
+     - 19,288
+     - 17,999
+     - 93.3
+   * - ev_kes
+     - 450
+     - 405
+     - 90.0
+     - 17,342
+     - 15,879
+     - 91.6
+   * - ev_fix
+     - 64
+     - 64
+     - 100.0
+     - 1,840
+     - 1,726
+     - 93.8
+   * - ev_pwr
+     - 30
+     - 30
+     - 100.0
+     - 198
+     - 198
+     - 100.0
+
+Toggle points count every bit of every signal in both directions, including wide
+data buses whose upper bits a short test never sets, so a toggle share below 100 %
+is expected and says less than the line share. Line coverage says that a block ran,
+not that its result was checked. The lines that were never reached move with every
+change of the RTL, so they are not kept here. ``report.txt`` lists them, and the
+unit designers read them against their code.
+
 Checks of the testbench
 -----------------------
 
@@ -703,6 +907,9 @@ modes, injected errors, reset with reads open, a read across 4 KiB and a stray
 strobe that must be flagged) and the register driver against a small register
 file. That the top-level tests can fail on a design fault is shown by the mutant
 runs (``make mutants``), which plant one-line faults in a copy of the RTL.
+``host_write_bursts`` first feeds the write check four made-up bursts (one clean, one
+that runs from one shard into the next, one without strobes and one into an input
+shard) and fails unless exactly the three faulty ones are flagged.
 
 Known failures
 --------------
@@ -716,26 +923,39 @@ known-issues list.
 Not covered yet
 ---------------
 
+* The length and WLAST checks of the memory model are not exercised by
+  ``tb-selftest``, whose manager never sends a wrong WLAST or a burst over 64 beats.
+  The write check of the scoreboard is exercised on made-up bursts only (see Checks
+  of the testbench).
+* The write check classifies a burst by its first strobed byte. It does not require
+  the strobes inside a shard to be contiguous, and it does not tell a job that is
+  running from one that is queued behind it, since both have live buffers.
+* Write-out beats per cycle are printed by ``host_write_bursts`` and have no target.
+
 * The power tests read the clock enables, not the gated clocks, so a clock gate
   that ignores its enable or ``test_en_i`` is not caught at the top level. The test
   with ``test_en_i`` high checks only that the job still runs.
 * Whether each enable is high while its unit has work is checked against
   ``unit_active``, which is built inside ev_top. A unit whose activity is missing
   from that net is caught only when the job's result or its bus traffic goes wrong.
-* The decode tests time an abort or a reset "while a tile is computed" or "in a
-  solve" from the bus alone: every input beat has arrived, no write has been issued,
-  and a fixed number of cycles has passed. The testbench reads no internal state, so
-  it does not prove that the engine was solving at that moment. In ``repair_stop``
-  the single column with 128 bad shards makes the solve most of the job.
-* VERIFY beyond min(n - k, 256)/2 is tested only with every bad shard in one column.
-  Over several failing columns the suspects depend on the order in which the engine
-  examines the columns, which the host interface leaves open. For the same reason
-  the solve count of VERIFY is not checked.
+* ``recover_abort`` and ``recover_reset`` time their stop "while a tile is computed"
+  from the bus alone: every input beat has arrived, no write has been issued, and a
+  fixed number of cycles has passed, so they do not prove what the engine was doing
+  at that moment. ``repair_stop`` and ``verify_stop`` find the solve through the
+  ev_kes activity bit, which is also high while a command or a coefficient is offered
+  to ev_kes. The 2,000 cycles in a row that they wait for make a solve certain, but
+  they stop only two points of it, not every phase. The unit testbench of ev_kes
+  stops it in each phase.
+* Beyond min(n - k, 256)/2 the suspects of VERIFY are checked against the model,
+  which takes the failing columns in stripe order. A design that took them in
+  another order would fail ``verify_bound`` there, though it might still meet the
+  host interface, which gives no order.
 * DATA_WRITTEN of a FAILED REPAIR without erasures, whose shards were located in a
   tile before the failing one, is compared only with the bus, because the model
   does not say in which tile a shard joined B.
-* At configurations other than the default, only ENCODE and ``invalid_desc`` run
-  (see Configuration sweep). DELTA, VERIFY, RECOVER, REPAIR, the host tests and the
-  measured targets run on the default build only.
+* At configurations other than the default, only ENCODE, ``invalid_desc`` and
+  ``verify_random`` run (see Configuration sweep). DELTA, RECOVER, REPAIR, the other
+  VERIFY tests, the host tests and the measured targets run on the default build
+  only.
 * The ``CQ_SIZE`` and ring-configuration write rules (writes ignored while
   enabled or busy) have no top-level test yet.

@@ -3,21 +3,12 @@
 typedef bit [ev_pkg::AxiDataWidth-1:0] ev_line_t;
 typedef bit [ev_pkg::AxiStrbWidth-1:0] ev_strb_t;
 
-// Observers of the traffic (scoreboard, performance counters)
-virtual class ev_mem_listener;
-  // Address phase accepted
-  pure virtual function void address_accepted(bit is_write, ev_pkg::axi_ax_t ax,
-                                              longint unsigned cycle);
-  // One write beat landed (or was refused with an error response)
-  pure virtual function void write_beat(longint unsigned line, ev_line_t data, ev_strb_t strb,
-                                        logic [1:0] resp, longint unsigned beat_cycle);
-endclass
-
 class ev_axi_burst;
   ev_pkg::axi_ax_t ax;
   int unsigned beats_done;
   longint unsigned due;
   longint unsigned seq;
+  longint unsigned accept_cycle;
   ev_line_t data[$];
   ev_strb_t strb[$];
   longint unsigned beat_cycle[$];
@@ -35,6 +26,19 @@ class ev_axi_bresp;
   logic [1:0] resp;
   longint unsigned due;
   longint unsigned seq;
+endclass
+
+// Observers of the traffic (scoreboard, performance counters)
+virtual class ev_mem_listener;
+  // Address phase accepted
+  pure virtual function void address_accepted(bit is_write, ev_pkg::axi_ax_t ax,
+                                              longint unsigned cycle);
+  // One write beat landed (or was refused with an error response)
+  pure virtual function void write_beat(longint unsigned line, ev_line_t data, ev_strb_t strb,
+                                        logic [1:0] resp, longint unsigned beat_cycle);
+  // A whole write burst, paired with its address, before its beats are reported
+  virtual function void write_burst(ev_axi_burst burst, const ref ev_axi_wbeat beats[$]);
+  endfunction
 endclass
 
 class ev_axi_mem;
@@ -117,6 +121,9 @@ class ev_axi_mem;
   int unsigned peak_reads;
   int unsigned peak_writes;
 
+  // Write bursts by length in beats, every burst since the last clear
+  longint unsigned write_length_count[int unsigned];
+
   function new(virtual ev_axi_if vif, virtual ev_tb_ctrl_if ctrl);
     this.vif  = vif;
     this.ctrl = ctrl;
@@ -184,6 +191,28 @@ class ev_axi_mem;
     ar_held = 0;
     aw_held = 0;
     w_held = 0;
+  endfunction
+
+  function void clear_write_lengths();
+    write_length_count.delete();
+  endfunction
+
+  function real mean_write_length();
+    longint unsigned bursts = 0;
+    longint unsigned beats = 0;
+    foreach (write_length_count[length]) begin
+      bursts += write_length_count[length];
+      beats += length * write_length_count[length];
+    end
+    return (bursts == 0) ? 0.0 : real'(beats) / real'(bursts);
+  endfunction
+
+  function string write_length_text();
+    string text = "";
+    foreach (write_length_count[length]) begin
+      text = {text, $sformatf(" %0d:%0d", length, write_length_count[length])};
+    end
+    return text;
   endfunction
 
   function bit idle();
@@ -380,6 +409,15 @@ class ev_axi_mem;
                      ax.region
                      ));
     end
+    if (int'(ax.len) + 1 > PageBytes / LineBytes) begin
+      protocol_error($sformatf(
+                     "%s addr 0x%0h len %0d is longer than the %0d beats of a 4 KiB page",
+                     channel,
+                     ax.addr,
+                     ax.len,
+                     PageBytes / LineBytes
+                     ));
+    end
     last_line_end = ((first >> LineShift) + ax.len + 1) << LineShift;
     if ((first / PageBytes) != ((last_line_end - 1) / PageBytes)) begin
       protocol_error($sformatf(
@@ -569,9 +607,14 @@ class ev_axi_mem;
     if (vif.req.aw_valid && vif.rsp.aw_ready) begin
       ev_axi_burst burst = new();
       check_address(1, vif.req.aw);
-      burst.ax  = vif.req.aw;
+      burst.ax = vif.req.aw;
       burst.seq = seq_counter++;
+      burst.accept_cycle = now;
       aw_waiting.push_back(burst);
+      if (!write_length_count.exists(int'(burst.ax.len) + 1)) begin
+        write_length_count[int'(burst.ax.len)+1] = 0;
+      end
+      write_length_count[int'(burst.ax.len)+1]++;
       writes_outstanding++;
       write_bursts++;
       if (writes_outstanding > peak_writes) peak_writes = writes_outstanding;
@@ -591,6 +634,7 @@ class ev_axi_mem;
     w_last = vif.req.w;
     if (vif.req.w_valid && vif.rsp.w_ready) begin
       ev_axi_wbeat beat = new();
+      check_wlast(vif.req.w.last);
       beat.data  = vif.req.w.data;
       beat.strb  = vif.req.w.strb;
       beat.last  = vif.req.w.last;
@@ -604,6 +648,28 @@ class ev_axi_mem;
         protocol_error("W burst runs past 256 beats without WLAST");
         w_current.delete();
       end
+    end
+  endfunction
+
+  // WLAST against the AW of the W burst in progress, once that AW has been seen
+  protected function void check_wlast(bit last);
+    int unsigned beat_index = w_current.size();
+    ev_axi_burst burst;
+    if (aw_waiting.size() <= w_complete.size()) return;
+    burst = aw_waiting[w_complete.size()];
+    if (last && beat_index != int'(burst.ax.len)) begin
+      protocol_error($sformatf(
+                     "WLAST on beat %0d of the %0d-beat burst at 0x%0h",
+                     beat_index + 1,
+                     int'(burst.ax.len) + 1,
+                     burst.ax.addr
+                     ));
+    end else if (!last && beat_index == int'(burst.ax.len)) begin
+      protocol_error($sformatf(
+                     "no WLAST on the last beat of the %0d-beat burst at 0x%0h",
+                     int'(burst.ax.len) + 1,
+                     burst.ax.addr
+                     ));
     end
   endfunction
 
@@ -628,6 +694,7 @@ class ev_axi_mem;
         logic [1:0] beat_resp = error_for((burst.ax.addr >> LineShift) + b, 1);
         if (beat_resp != ev_pkg::AxiRespOkay) resp = beat_resp;
       end
+      foreach (listeners[i]) listeners[i].write_burst(burst, beats);
       foreach (beats[b]) begin
         longint unsigned line = (burst.ax.addr >> LineShift) + b;
         if (resp == ev_pkg::AxiRespOkay) begin

@@ -270,8 +270,6 @@ class ev_job_model;
     foreach (result.suspects[i]) begin
       job.prediction.status_bytes[job.list_index_of(result.suspects[i])] = ev_pkg::ShardLocated;
     end
-    // The number of solves depends on the order in which columns are examined
-    job.prediction.check_solves = 0;
     mark_inputs(job, addr, load);
     mark_data_shards(job, addr);
     for (int unsigned i = job.k(); i < job.n; i++) begin

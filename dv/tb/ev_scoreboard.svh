@@ -1,5 +1,7 @@
 // Scoreboard on the AXI4 manager traffic and the completion records
 
+`include "ev_write_check.svh"
+
 // Every read must fall in a ring or a live job's inputs, every written byte in a
 // live job's outputs (with the predicted value), its status array or the
 // completion ring. Records are checked as they land, and a stripe reported as
@@ -39,10 +41,14 @@ class ev_scoreboard extends ev_mem_listener;
   // Abort acknowledgements seen, per queue
   longint unsigned abort_ack_cycle[ev_pkg::NumQueues];
 
+  // Destination of every write burst, and the burst statistics
+  ev_write_check writes;
+
   function new(ev_axi_mem mem, ev_job_model model, virtual ev_tb_ctrl_if ctrl);
-    this.mem   = mem;
+    this.mem = mem;
     this.model = model;
-    this.ctrl  = ctrl;
+    this.ctrl = ctrl;
+    writes = new();
     mem.listeners.push_back(this);
   endfunction
 
@@ -66,6 +72,7 @@ class ev_scoreboard extends ev_mem_listener;
 
   function void submitted(ev_job job);
     pending[job.queue].push_back(job);
+    writes.add_job(job);
   endfunction
 
   // A pending job that software takes back before it ran, replaced by another
@@ -77,6 +84,7 @@ class ev_scoreboard extends ev_mem_listener;
           ev_tb_log::error(name, $sformatf("%s had traffic but is replaced", old_job.describe()));
         end
         pending[old_job.queue][i] = new_job;
+        writes.add_job(new_job);
         return;
       end
     end
@@ -171,6 +179,12 @@ class ev_scoreboard extends ev_mem_listener;
         end
       end
     end
+  endfunction
+
+  virtual function void write_burst(ev_axi_burst burst, const ref ev_axi_wbeat beats[$]);
+    ev_job jobs[$];
+    live_jobs(jobs);
+    writes.check_burst(burst, beats, jobs, cq_base, cq_entries);
   endfunction
 
   virtual function void write_beat(longint unsigned line, ev_line_t data, ev_strb_t strb,

@@ -42,6 +42,8 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
   ev_test_repair_limit repair_limit;
   ev_test_repair_prefetch repair_prefetch;
   ev_test_repair_stop repair_stop;
+  ev_test_verify_random verify_random;
+  ev_test_verify_stop verify_stop;
   case (test_name)
     "encode_perf": begin
       encode_perf = new(env);
@@ -207,6 +209,14 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
       repair_stop = new(env);
       return repair_stop;
     end
+    "verify_random": begin
+      verify_random = new(env);
+      return verify_random;
+    end
+    "verify_stop": begin
+      verify_stop = new(env);
+      return verify_stop;
+    end
     default: return null;
   endcase
 endfunction
@@ -214,7 +224,8 @@ endfunction
 // Power, quiesce and host-throughput tests
 function automatic ev_test_base create_power_host_test(string test_name, ev_env env);
   ev_test_host_small_jobs small_jobs;
-  ev_test_host_write_out  write_out;
+  ev_test_host_write_out write_out;
+  ev_test_host_write_bursts write_bursts;
   case (test_name)
     "host_small_jobs": begin
       small_jobs = new(env);
@@ -223,6 +234,10 @@ function automatic ev_test_base create_power_host_test(string test_name, ev_env 
     "host_write_out": begin
       write_out = new(env);
       return write_out;
+    end
+    "host_write_bursts": begin
+      write_bursts = new(env);
+      return write_bursts;
     end
     default: return create_power_test(test_name, env);
   endcase

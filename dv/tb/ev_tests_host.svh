@@ -1049,5 +1049,6 @@ class ev_test_host_write_out extends ev_test_encode_perf;
   endtask
 endclass
 
+`include "ev_tests_write.svh"
 `include "ev_clock_ctrl.svh"
 `include "ev_tests_power.svh"

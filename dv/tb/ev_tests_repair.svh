@@ -28,10 +28,9 @@ virtual class ev_repair_test extends ev_decode_test;
       case (spread)
         SpreadOneColumn: corrupt_symbol(job, shards[s], column);
         SpreadSomeColumns: begin
-          int unsigned count = $urandom_range(3, 1);
-          for (int unsigned c = 0; c < count; c++) begin
-            corrupt_symbol(job, shards[s], first + $urandom_range(width - 1, 0));
-          end
+          int unsigned columns[$];
+          pick(first, first + width - 1, $urandom_range(3, 1), columns);
+          foreach (columns[c]) corrupt_symbol(job, shards[s], columns[c]);
         end
         default: begin
           for (int unsigned c = first; c < first + width && c < symbols; c++) begin
@@ -288,61 +287,5 @@ class ev_test_repair_prefetch extends ev_repair_test;
     host.submit(job, 0);
     host.wait_done(budget);
     expect_repaired(job, shards);
-  endtask
-endclass
-
-// Abort and reset while the engine solves: 128 bad shards in the only column
-// of a (1024, 768) stripe, so that nearly all of the job is one long solve
-class ev_test_repair_stop extends ev_repair_test;
-  function new(ev_env env);
-    super.new(env, "repair_stop");
-    budget = 4_000_000;
-  endfunction
-
-  virtual function void configure();
-    mem.set_backpressure(90);
-  endfunction
-
-  function ev_job solving_job(string job_name, int unsigned errors);
-    int unsigned shards[$];
-    ev_job job = stripe_job(job_name, ev_pkg::OpRepair, 1024, 8, 2);
-    pick(0, 1023, errors, shards);
-    foreach (shards[s]) corrupt_symbol(job, shards[s], 0);
-    return job;
-  endfunction
-
-  virtual task body();
-    ev_job aborted;
-    ev_job cut;
-    ev_job after;
-    longint unsigned beats;
-    start_host();
-    aborted = solving_job("abort_in_solve", 128);
-    cut = solving_job("reset_in_solve", 128);
-    if (!built) begin
-      host.submit(aborted, 0);
-      host.submit(cut, 1);
-      host.wait_done(budget);
-      return;
-    end
-
-    beats = mem.read_beats;
-    host.submit(aborted, 0);
-    wait_computing(aborted, beats, 1_000_000);
-    env.wait_cycles(30_000);
-    abort_job(aborted);
-    host.wait_done(budget);
-    check_outcome(aborted, ev_pkg::CplAborted, 0);
-
-    beats = mem.read_beats;
-    host.submit(cut, 1);
-    wait_computing(cut, beats, 1_000_000);
-    env.wait_cycles(30_000);
-    reset_engine();
-    if (cut.done) ev_tb_log::error(name, "the REPAIR finished before the reset");
-
-    after = solving_job("after_reset", 6);
-    host.submit(after, 1);
-    host.wait_done(budget);
   endtask
 endclass

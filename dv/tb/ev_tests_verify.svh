@@ -1,8 +1,36 @@
 // VERIFY tests
 
 virtual class ev_verify_test extends ev_decode_test;
+  ev_write_watch watch;
+  ev_job jobs[$];
+
+  // Where the bad symbols of a stripe sit
+  typedef enum int {
+    SpreadOneColumn,
+    SpreadSomeColumns,
+    SpreadWholeTile,
+    SpreadTiles
+  } spread_e;
+
   function new(ev_env env, string name);
     super.new(env, name, ev_pkg::OpVerify);
+    watch = new();
+    mem.listeners.push_back(watch);
+  endfunction
+
+  task submit(ev_job job, int unsigned queue);
+    host.submit(job, queue);
+    jobs.push_back(job);
+  endtask
+
+  function int unsigned tile_columns(ev_job job);
+    return model.half_symbols >> ev_job_model::lg_ceil(job.n);
+  endfunction
+
+  // Shard length in bytes for a number of symbols, even at m = 8
+  function int unsigned bytes_of(int unsigned symbols);
+    int unsigned bytes = symbols * model.symbol_bytes();
+    return bytes + bytes % 2;
   endfunction
 
   // Corrupts the listed shards, each in every listed column
@@ -11,12 +39,89 @@ virtual class ev_verify_test extends ev_decode_test;
     foreach (shards[s]) foreach (columns[c]) corrupt_symbol(job, shards[s], columns[c]);
   endfunction
 
-  // The suspects are exactly the corrupted shards, whatever the model says
+  // Corrupts the shards as the spread says: all in one column, each in one to
+  // three columns of tile 0, each in every column of tile 0, or each in one
+  // column of a random tile
+  function void plant(ev_job job, const ref int unsigned shards[$], input spread_e spread);
+    int unsigned symbols = model.shard_symbols(job);
+    int unsigned width = (tile_columns(job) < symbols) ? tile_columns(job) : symbols;
+    int unsigned tiles = (symbols + tile_columns(job) - 1) / tile_columns(job);
+    int unsigned column = $urandom_range(width - 1, 0);
+    foreach (shards[s]) begin
+      case (spread)
+        SpreadOneColumn: corrupt_symbol(job, shards[s], column);
+        SpreadSomeColumns: begin
+          int unsigned columns[$];
+          pick(0, width - 1, $urandom_range(3, 1), columns);
+          foreach (columns[c]) corrupt_symbol(job, shards[s], columns[c]);
+        end
+        SpreadWholeTile: begin
+          for (int unsigned c = 0; c < width; c++) corrupt_symbol(job, shards[s], c);
+        end
+        default: begin
+          int unsigned tile = $urandom_range(tiles - 1, 0);
+          int unsigned first = tile * tile_columns(job);
+          int unsigned last = first + tile_columns(job);
+          if (last > symbols) last = symbols;
+          corrupt_symbol(job, shards[s], $urandom_range(last - 1, first));
+        end
+      endcase
+    end
+  endfunction
+
+  // VERIFY writes no shard, so the memory must see no write burst to one
+  function void check_no_shard_writes();
+    foreach (jobs[j]) begin
+      int unsigned count = watch.shard_bursts(jobs[j]);
+      if (count != 0) begin
+        ev_tb_log::error(name, $sformatf("%s: %0d write bursts to its shards", jobs[j].name, count
+                         ));
+      end
+    end
+  endfunction
+
+  function void report_outcome(ev_job job);
+    if (!built || !job.done) return;
+    ev_tb_log::info(name, $sformatf(
+                    "%s: %s, %0d suspects, %0d solves, UNLOCATED %0d (model: %s, %0d, %0d, %0d)",
+                    job.name,
+                    job.seen_status.name(),
+                    job.record.bad_count,
+                    job.record.solves,
+                    job.record.flags[RecordUnlocatedBit],
+                    job.prediction.status.name(),
+                    job.prediction.bad_count,
+                    job.prediction.solves,
+                    job.prediction.unlocated
+                    ));
+  endfunction
+
+  // Within min(n - k, 256) / 2 the suspects are exactly the corrupted shards,
+  // whatever the model says; the model must say the same, or the stimulus is wrong
   function void expect_suspects(ev_job job, int unsigned suspects[$]);
     bit is_suspect[int unsigned];
     int unsigned wrong = 0;
+    int unsigned model_wrong = 0;
     if (!built) return;
     foreach (suspects[i]) is_suspect[suspects[i]] = 1;
+    if (job.prediction.status != ev_pkg::CplMismatch || job.prediction.bad_count != suspects.size() ||
+        job.prediction.unlocated) begin
+      model_wrong++;
+    end
+    for (int unsigned i = 0; i < job.n; i++) begin
+      byte unsigned wanted = is_suspect.exists(i) ? ev_pkg::ShardLocated : ev_pkg::ShardOk;
+      if (job.prediction.status_bytes[i] != wanted) model_wrong++;
+    end
+    if (model_wrong != 0) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s: the model gives %s with %0d suspects for %0d planted bad shards",
+                       job.name,
+                       job.prediction.status.name(),
+                       job.prediction.bad_count,
+                       suspects.size()
+                       ));
+    end
+    if (!job.done) return;
     if (job.seen_status != ev_pkg::CplMismatch || job.record.bad_count != suspects.size() ||
         job.record.flags[RecordUnlocatedBit]) begin
       ev_tb_log::error(name, $sformatf(
@@ -28,6 +133,7 @@ virtual class ev_verify_test extends ev_decode_test;
                        suspects.size()
                        ));
     end
+    if (!job.status_enabled()) return;
     for (int unsigned i = 0; i < job.n; i++) begin
       byte unsigned code = mem.read_byte(job.status_addr + i);
       byte unsigned wanted = is_suspect.exists(i) ? ev_pkg::ShardLocated : ev_pkg::ShardOk;
@@ -37,10 +143,33 @@ virtual class ev_verify_test extends ev_decode_test;
       end
     end
   endfunction
+
+  // Sets the erased bit of list entries and leaves the shards' data as it is
+  function void mark_erased(ev_job job, int unsigned indices[$]);
+    foreach (indices[i]) job.erased[indices[i]] = 1;
+    host.write_pointer_list(job);
+  endfunction
+
+  // A codeword: OK, no suspects, every status byte OK
+  function void expect_clean(ev_job job);
+    int unsigned none[$];
+    if (!built) return;
+    check_outcome(job, ev_pkg::CplOk, 0);
+    if (job.done && (job.record.bad_count != 0 || job.record.flags[RecordUnlocatedBit] ||
+                     job.record.solves != 0)) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s: a codeword reported %0d suspects, %0d solves, UNLOCATED %0d",
+                       job.name,
+                       job.record.bad_count,
+                       job.record.solves,
+                       job.record.flags[RecordUnlocatedBit]
+                       ));
+    end
+  endfunction
 endclass
 
-// Clean stripes, the two-suspect example, a bad parity symbol, and one bad
-// symbol located from the top 256 coefficients
+// Clean stripes, the two-suspect example, a bad parity symbol, one bad symbol
+// located from the top 256 coefficients, and the status array switched off
 class ev_test_verify extends ev_verify_test;
   function new(ev_env env);
     super.new(env, "verify");
@@ -49,55 +178,92 @@ class ev_test_verify extends ev_verify_test;
   virtual task body();
     ev_job clean;
     ev_job clean_wide;
+    ev_job clean_quiet;
     ev_job two_bad;
     ev_job parity_bad;
     ev_job wide_bad;
+    ev_job quiet_bad;
+    ev_job marked;
+    ev_job clean_marked;
+    int unsigned marks[$];
     int unsigned expected[$];
+    int unsigned columns[$];
     start_host();
 
     clean = stripe_job("verify_clean", ev_pkg::OpVerify, 64, 4, 512);
-    host.submit(clean, 0);
+    submit(clean, 0);
     clean_wide = stripe_job("verify_clean_wide", ev_pkg::OpVerify, 1024, 6, 4096, 1);
-    host.submit(clean_wide, 4);
+    submit(clean_wide, 4);
+    clean_quiet = stripe_job("verify_clean_no_status", ev_pkg::OpVerify, 16, 3, 96);
+    clean_quiet.flags = 0;
+    submit(clean_quiet, 5);
 
     // Shard 3 wrong only at symbol 0, shard 9 only at symbol 1
     two_bad = stripe_job("verify_two_suspects", ev_pkg::OpVerify, 1024, 6, 4);
     corrupt_symbol(two_bad, 3, 0);
     corrupt_symbol(two_bad, 9, 1);
-    host.submit(two_bad, 1);
+    submit(two_bad, 1);
 
     parity_bad = stripe_job("verify_parity", ev_pkg::OpVerify, 48, 4, 256);
     corrupt_symbol(parity_bad, 40, 17);
-    host.submit(parity_bad, 2);
+    submit(parity_bad, 2);
 
     // n - k above 256
     wide_bad = stripe_job("verify_wide", ev_pkg::OpVerify, 4096, 11, 4);
     corrupt_symbol(wide_bad, 1234, 1);
-    host.submit(wide_bad, 3);
+    submit(wide_bad, 3);
+
+    // MISMATCH without STATUS_EN: the record alone reports the suspects
+    quiet_bad = stripe_job("verify_no_status", ev_pkg::OpVerify, 64, 4, 128);
+    quiet_bad.flags = 0;
+    pick(0, 63, 3, expected);
+    columns = '{11};
+    corrupt(quiet_bad, expected, columns);
+    submit(quiet_bad, 6);
+
+    // Erased marks in the pointer list, which VERIFY ignores: one marked shard
+    // is also bad, one bad shard is not marked, and a clean stripe is marked too
+    marked = stripe_job("verify_marked", ev_pkg::OpVerify, 64, 4, 128);
+    marks  = '{2, 17, 50};
+    mark_erased(marked, marks);
+    corrupt_symbol(marked, 17, 30);
+    corrupt_symbol(marked, 33, 31);
+    submit(marked, 7);
+    clean_marked = stripe_job("verify_clean_marked", ev_pkg::OpVerify, 24, 3, 64);
+    marks = '{0, 20};
+    mark_erased(clean_marked, marks);
+    submit(clean_marked, 7);
     host.wait_done(budget);
 
-    if (built) check_outcome(clean, ev_pkg::CplOk);
-    if (built) check_outcome(clean_wide, ev_pkg::CplOk);
+    expect_clean(clean);
+    expect_clean(clean_marked);
+    expect_clean(clean_wide);
+    expect_clean(clean_quiet);
+    expect_suspects(quiet_bad, expected);
     expected = '{3, 9};
     expect_suspects(two_bad, expected);
     expected = '{40};
     expect_suspects(parity_bad, expected);
     expected = '{1234};
     expect_suspects(wide_bad, expected);
+    expected = '{17, 33};
+    expect_suspects(marked, expected);
+    check_no_shard_writes();
   endtask
 endclass
 
 // Bad shards up to min(n - k, 256) / 2 over one or several columns, located
-// exactly, and beyond it in one column, where the model gives the outcome
+// exactly, and beyond it, where the model gives the outcome
 class ev_test_verify_bound extends ev_verify_test;
   function new(ev_env env);
     super.new(env, "verify_bound");
-    budget = 4_000_000;
+    budget = 6_000_000;
   endfunction
 
   virtual task body();
     ev_job inside_bound[$];
     int unsigned planted[$][$];
+    ev_job beyond[$];
     ev_job job;
     int unsigned shards[$];
     int unsigned columns[$];
@@ -107,7 +273,7 @@ class ev_test_verify_bound extends ev_verify_test;
     job = stripe_job("half_t_spread", ev_pkg::OpVerify, 64, 4, 256);
     pick(0, 63, 8, shards);
     for (int unsigned s = 0; s < 8; s++) corrupt_symbol(job, shards[s], 10 * (s / 2) + 3);
-    host.submit(job, 0);
+    submit(job, 0);
     inside_bound.push_back(job);
     planted.push_back(shards);
 
@@ -117,7 +283,7 @@ class ev_test_verify_bound extends ev_verify_test;
     columns.delete();
     for (int unsigned c = 0; c < 65; c++) columns.push_back(c);
     corrupt(job, shards, columns);
-    host.submit(job, 1);
+    submit(job, 1);
     inside_bound.push_back(job);
     planted.push_back(shards);
 
@@ -126,33 +292,155 @@ class ev_test_verify_bound extends ev_verify_test;
     pick(0, 1023, 128, shards);
     columns = '{5};
     corrupt(job, shards, columns);
-    host.submit(job, 2);
+    submit(job, 2);
     inside_bound.push_back(job);
     planted.push_back(shards);
 
     job = stripe_job("wide_four_columns", ev_pkg::OpVerify, 1024, 9, 64);
     pick(0, 1023, 100, shards);
     for (int unsigned s = 0; s < 100; s++) corrupt_symbol(job, shards[s], 7 * (s % 4) + 1);
-    host.submit(job, 3);
+    submit(job, 3);
     inside_bound.push_back(job);
     planted.push_back(shards);
 
-    // Beyond: 9, 13 and 17 bad shards at T = 16, and 140 at T = 512
+    // Beyond, in one column: 9, 13 and 17 bad shards at T = 16, and 140 at T = 512
     for (int unsigned extra = 1; extra <= 3; extra++) begin
       job = stripe_job($sformatf("beyond_%0d", extra), ev_pkg::OpVerify, 64, 4, 64);
       pick(0, 63, 8 + 4 * extra - 3, shards);
       columns = '{2};
       corrupt(job, shards, columns);
-      host.submit(job, 4 + extra);
+      submit(job, 4 + extra);
+      beyond.push_back(job);
     end
     job = stripe_job("beyond_wide", ev_pkg::OpVerify, 1024, 9, 64);
     pick(0, 1023, 140, shards);
     columns = '{9};
     corrupt(job, shards, columns);
-    host.submit(job, 4);
+    submit(job, 4);
+    beyond.push_back(job);
+
+    // Beyond, over several columns, where the column order of the model decides
+    // which shards are located first: six and six in two columns, eleven in one
+    // column and two in another, ten in one or two of the first six columns
+    for (int unsigned i = 0; i < 3; i++) begin
+      int unsigned count = (i == 0) ? 12 : (i == 1) ? 13 : 10;
+      job = stripe_job($sformatf("beyond_spread_%0d", i), ev_pkg::OpVerify, 64, 4, 64);
+      pick(0, 63, count, shards);
+      for (int unsigned s = 0; s < count; s++) begin
+        case (i)
+          0: corrupt_symbol(job, shards[s], (s < 6) ? 3 : 8);
+          1: corrupt_symbol(job, shards[s], (s < 11) ? 3 : 9);
+          default: begin
+            corrupt_symbol(job, shards[s], $urandom_range(5, 0));
+            if ($urandom_range(1, 0)) corrupt_symbol(job, shards[s], $urandom_range(5, 0));
+          end
+        endcase
+      end
+      submit(job, i);
+      beyond.push_back(job);
+    end
+    job = stripe_job("beyond_tile_t8", ev_pkg::OpVerify, 24, 3, 48);
+    pick(0, 23, 6, shards);
+    columns.delete();
+    for (int unsigned c = 0; c < 24; c++) columns.push_back(c);
+    corrupt(job, shards, columns);
+    submit(job, 7);
+    beyond.push_back(job);
     host.wait_done(budget);
 
     foreach (inside_bound[i]) expect_suspects(inside_bound[i], planted[i]);
+    foreach (beyond[i]) report_outcome(beyond[i]);
+    check_no_shard_writes();
   endtask
+endclass
 
+// Random stripes within min(n - k, 256) / 2 over the codes that the build
+// takes, m = 8 or 16, with every spread of the bad symbols
+class ev_test_verify_random extends ev_verify_test;
+  int unsigned rounds = 1;
+
+  function new(ev_env env);
+    super.new(env, "verify_random");
+    budget = 8_000_000;
+  endfunction
+
+  virtual function void configure();
+    mem.set_backpressure(60);
+    void'($value$plusargs("rounds=%d", rounds));
+  endfunction
+
+  virtual task body();
+    ev_job planted_jobs[$];
+    int unsigned planted[$][$];
+    // n, lg T, the most bad shards in one column or a whole tile, the most over
+    // scattered columns, and the spreads the code gets (bit i for spread i).
+    // Every failing column costs a check or a solve, and a long stripe a load
+    // per tile, so the larger codes take fewer bad shards and spreads.
+    int unsigned codes[8][5] = '{
+        '{16, 3, 4, 4, 4'b1111},
+        '{24, 3, 4, 4, 4'b1111},
+        '{64, 4, 8, 8, 4'b0111},
+        '{100, 5, 16, 8, 4'b0111},
+        '{128, 5, 16, 8, 4'b1111},
+        '{200, 6, 32, 8, 4'b0111},
+        '{1024, 8, 16, 4, 4'b1111},
+        '{1024, 9, 16, 4, 4'b0101}
+    };
+    int unsigned max_lg_n = (model.max_lg_n < model.sym_bits - 1) ? model.max_lg_n : model.sym_bits - 1;
+    start_host();
+    ev_tb_log::info(name, $sformatf("m %0d, lg N up to %0d", model.sym_bits, max_lg_n));
+
+    for (int unsigned round = 0; round < rounds; round++) begin
+      foreach (codes[c]) begin
+        int unsigned n = codes[c][0];
+        int unsigned lg_t = codes[c][1];
+        if (ev_job_model::lg_ceil(n) > max_lg_n) continue;
+        for (int spread = SpreadOneColumn; spread <= SpreadTiles; spread++) begin
+          spread_e kind = spread_e'(spread);
+          int unsigned tile = model.half_symbols >> ev_job_model::lg_ceil(n);
+          int unsigned symbols;
+          int unsigned most;
+          int unsigned e;
+          int unsigned shards[$];
+          ev_job job;
+          if (!codes[c][4][spread]) continue;
+
+          // Short stripes unless the spread needs whole tiles, and no more
+          // than 20,000 symbols a shard
+          case (kind)
+            SpreadWholeTile: symbols = (tile < 600) ? tile + $urandom_range(5, 0) : 600;
+            SpreadTiles: begin
+              if (2 * tile + 5 > 20_000) continue;
+              symbols = 2 * tile + $urandom_range(tile, 1);
+            end
+            default: symbols = $urandom_range(300, 4);
+          endcase
+          most = (kind inside {SpreadOneColumn, SpreadWholeTile}) ? codes[c][2] : codes[c][3];
+          e = $urandom_range(1, 0) ? most : $urandom_range(most, 1);
+          job = stripe_job(
+              $sformatf(
+                  "r%0d_%0d_%0d_%s", round, n, n - (1 << lg_t), kind.name()
+              ),
+              ev_pkg::OpVerify,
+              n,
+              lg_t,
+              bytes_of(
+                  symbols
+              ),
+              round[0] ^ spread[0]
+          );
+          if ($urandom_range(3, 0) == 0) job.flags = 0;
+          pick(0, n - 1, e, shards);
+          plant(job, shards, kind);
+          ev_tb_log::debug(name, $sformatf("%s: %0d bad, %0d symbols", job.name, e, symbols));
+          submit(job, $urandom_range(ev_pkg::NumQueues - 1, 0));
+          planted_jobs.push_back(job);
+          planted.push_back(shards);
+        end
+      end
+    end
+    host.wait_done(budget);
+    foreach (planted_jobs[i]) expect_suspects(planted_jobs[i], planted[i]);
+    check_no_shard_writes();
+  endtask
 endclass

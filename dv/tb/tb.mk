@@ -5,8 +5,12 @@ TB_DIR = $(BUILD)/verif
 TB_TIMEOUT = 900
 # RECOVER (4096, 2048) with 4 KiB shards runs about 7.5 million cycles when it meets its target
 TB_TIMEOUT_recover_perf = 3600
-# An elaboration $fatal (an illegal configuration) must stop the build despite -Wno-fatal
-TB_FLAGS = --timescale 1ns/1ps -Idv/tb -Idv/model -Werror-USERFATAL
+# An elaboration $fatal (an illegal configuration) must stop the build despite -Wno-fatal.
+# Verilator's push-down of selects takes half the conversion time of the whole engine and
+# is left out.
+TB_FLAGS = --timescale 1ns/1ps -Idv/tb -Idv/model -Werror-USERFATAL -fno-dfg-push-down-sels
+# Compile jobs of the engine build, which the top-level tests wait for
+TB_BUILD_JOBS ?= $(JOBS)
 # The power tests read the clock enables and unit activity that ev_top feeds to
 # ev_pwr. Each probe is built only when its net is declared in ev_top; a test
 # that needs a missing probe fails and says so.
@@ -25,9 +29,10 @@ TB_TESTS = encode_perf encode_4096 encode_shapes encode_random unaligned_page ha
 	recover repair recover_perf
 TB_TESTS += recover_random recover_sizes recover_half_rate recover_invalid recover_errors \
 	recover_abort recover_reset recover_masked recover_refill delta_errors delta_stopped \
-	verify_bound repair_random repair_beyond repair_limit repair_prefetch repair_stop
+	verify_bound repair_random repair_beyond repair_limit repair_prefetch repair_stop \
+	verify_random verify_stop
 TB_TESTS += power_idle_gating power_quiesce power_wake power_deny power_flush power_race \
-	power_reset host_small_jobs host_write_out
+	power_reset host_small_jobs host_write_out host_write_bursts
 TB_TEST_RUNS = $(addprefix tb-test-,$(TB_TESTS))
 
 .PHONY: tb-selftest tb-test $(TB_TEST_RUNS)
@@ -52,14 +57,27 @@ tb-selftest: $(TB_DIR)/selftest/tb_selftest
 		echo "tb-selftest: FAIL (exit $$status)"; exit 1; fi
 
 # The engine with the whole testbench; without the top-level file list there
-# is nothing to test, which is a failure
-$(TB_DIR)/top/tb_top: $(TB_PKG_SRC) $(TB_IF_SRC) $(TB_SWEEP_PKG) dv/tb/tb_top.sv $(TB_RTL_SRC)
+# is nothing to test, which is a failure. tb-test-recover_perf simulates 6.1
+# million cycles, more than every other test together. With TB_PERF_THREADS above
+# one it runs on a build of its own, built beside the shared one, that spreads the
+# evaluation over that many threads.
+TB_PERF_TESTS = recover_perf
+TB_PERF_THREADS ?= 1
+TB_PERF_BIN = $(TB_DIR)/$(if $(filter 1,$(TB_PERF_THREADS)),top,perf)/tb_top
+TB_TOP_SRC = -f $(TB_TOP_FILELIST) $(TB_MODEL_SRC) $(TB_IF_SRC) dv/tb/ev_tb_pkg.sv $(TB_SWEEP_PKG) \
+	dv/tb/tb_top.sv
+
+$(TB_DIR)/top/tb_top: TB_THREADS = 1
+$(TB_DIR)/perf/tb_top: TB_THREADS = $(TB_PERF_THREADS)
+# Verilator makes as many files as the first -j says, so the group count is given here
+$(TB_DIR)/top/tb_top $(TB_DIR)/perf/tb_top: SIM_GROUPS = --output-groups $(TB_BUILD_JOBS)
+$(TB_DIR)/top/tb_top $(TB_DIR)/perf/tb_top: $(TB_PKG_SRC) $(TB_IF_SRC) $(TB_SWEEP_PKG) dv/tb/tb_top.sv \
+		$(TB_RTL_SRC)
 	@test -f $(TB_TOP_FILELIST) || { echo "tb: $(TB_TOP_FILELIST) is missing, ev_top cannot be built"; exit 1; }
-	@mkdir -p $(TB_DIR)/top
-	$(VERILATOR_SIM) $(TB_FLAGS) --top-module tb_top --Mdir $(TB_DIR)/top/obj \
-		-o $(abspath $@) -f $(TB_TOP_FILELIST) $(TB_MODEL_SRC) $(TB_IF_SRC) dv/tb/ev_tb_pkg.sv \
-		$(TB_SWEEP_PKG) dv/tb/tb_top.sv > $(TB_DIR)/top/build.log 2>&1 \
-		|| { tail -40 $(TB_DIR)/top/build.log; exit 1; }
+	@mkdir -p $(@D)
+	$(VERILATOR_SIM) $(TB_FLAGS) --threads $(TB_THREADS) --build-jobs $(TB_BUILD_JOBS) \
+		--verilate-jobs $(TB_BUILD_JOBS) --top-module tb_top --Mdir $(@D)/obj -o $(abspath $@) \
+		$(TB_TOP_SRC) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # Each test prints its own PASS line and its measured figures; a crash, a
 # time-out or a missing line fails. A test named in the known-failures list
@@ -67,7 +85,7 @@ $(TB_DIR)/top/tb_top: $(TB_PKG_SRC) $(TB_IF_SRC) $(TB_SWEEP_PKG) dv/tb/tb_top.sv
 # the target, and fails it if it passes, so that the list stays true.
 TB_KNOWN_FAILURES = dv/tb/known_failures.txt
 
-$(TB_TEST_RUNS): tb-test-%: $(TB_DIR)/top/tb_top $(TB_KNOWN_FAILURES)
+define tb_run
 	@log=$(TB_DIR)/$*.log; \
 	timeout $(or $(TB_TIMEOUT_$*),$(TB_TIMEOUT)) $< $(SIM_RUN_FLAGS) +test=$* > $$log 2>&1; status=$$?; \
 	grep -E '^(PASS|FAIL|MEASURE)|%Error|%Fatal' $$log | head -20; \
@@ -80,16 +98,25 @@ $(TB_TEST_RUNS): tb-test-%: $(TB_DIR)/top/tb_top $(TB_KNOWN_FAILURES)
 	else \
 		echo "tb-test-$*: FAIL (exit $$status, log $$log)"; exit 1; \
 	fi
+endef
+
+$(filter-out $(addprefix tb-test-,$(TB_PERF_TESTS)),$(TB_TEST_RUNS)): tb-test-%: $(TB_DIR)/top/tb_top \
+		$(TB_KNOWN_FAILURES)
+	$(tb_run)
+
+$(addprefix tb-test-,$(TB_PERF_TESTS)): tb-test-%: $(TB_PERF_BIN) $(TB_KNOWN_FAILURES)
+	$(tb_run)
 
 # Configuration sweep. tb_top is rebuilt for each point of m, lanes and largest
-# lg N (named m16-l32-g9 and so on) and runs a short ENCODE and invalid_desc.
+# lg N (named m16-l32-g9 and so on) and runs a short ENCODE, invalid_desc and
+# verify_random, the only VERIFY test whose codes follow the build.
 # make sweep runs every point and is not part of make test; sweep-ci runs a
 # subset in make test. Each run leaves a result file and never stops make, so
 # that every point runs; the summary fails when any run failed or left no
 # result. The known-failures list applies with names like sweep-m8-l4-g7-invalid_desc.
 SWEEP_DIR = $(BUILD)/sweep
 SWEEP_BUILD_JOBS ?= 2
-SWEEP_TESTS = encode_sweep invalid_desc
+SWEEP_TESTS = encode_sweep invalid_desc verify_random
 SWEEP_LANES = 4 8 16 32
 sweep_points = $(foreach lanes,$(SWEEP_LANES),$(foreach lg,$(2),m$(1)-l$(lanes)-g$(lg)))
 SWEEP_POINTS = $(call sweep_points,8,6 7) $(call sweep_points,16,6 7 8 9 10 11 12)
@@ -110,6 +137,7 @@ sweep-ci: $(addprefix sweep-,$(call sweep_runs,$(SWEEP_CI_POINTS)))
 
 # A build that fails leaves no binary, and its runs record the failure
 $(SWEEP_DIR)/%/tb_top: JOBS = $(SWEEP_BUILD_JOBS)
+$(SWEEP_DIR)/%/tb_top: SIM_GROUPS =
 $(SWEEP_DIR)/%/tb_top: $(TB_PKG_SRC) $(TB_IF_SRC) $(TB_SWEEP_PKG) dv/tb/tb_top.sv $(TB_RTL_SRC)
 	@mkdir -p $(@D)
 	@rm -f $@
@@ -141,6 +169,9 @@ $(addprefix sweep-,$(addsuffix -encode_sweep,$(SWEEP_POINTS))): sweep-%-encode_s
 
 $(addprefix sweep-,$(addsuffix -invalid_desc,$(SWEEP_POINTS))): sweep-%-invalid_desc: $(SWEEP_DIR)/%/tb_top
 	$(call sweep_run,$*,invalid_desc)
+
+$(addprefix sweep-,$(addsuffix -verify_random,$(SWEEP_POINTS))): sweep-%-verify_random: $(SWEEP_DIR)/%/tb_top
+	$(call sweep_run,$*,verify_random)
 
 # Summary of runs $(1) for target $(2), with the known-failures rules of tb-test
 define sweep_report
