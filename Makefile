@@ -8,9 +8,14 @@ JOBS ?= $(shell nproc)
 # Simulation builds: assertions on, random initial state, no host tuning. The code that
 # runs every cycle is compiled at -O1 and the construction and initial code at -O0, which
 # halves the compile of a large model and leaves its run time about the same.
-VERILATOR_SIM = $(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) \
+VERILATOR_SIM = $(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) $(SIM_GROUPS) \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
+# Verilator concatenates the generated files of a model into one per compile job. A unit
+# model compiles every file on its own instead, so that a mutant copy recompiles only the
+# files its fault changes. The engine builds keep the grouping, because each of their
+# files reads the large header of the whole design and ungrouped they take far more CPU.
+SIM_GROUPS = --output-groups 0
 SIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+1
 
 # Verilator's C++ compiles go through ccache when it is installed. The runtime library is
@@ -27,7 +32,7 @@ TEST_TARGETS :=
 LINT_TARGETS :=
 ELAB_TARGETS :=
 
-.PHONY: all test lint elab clean
+.PHONY: all test lint elab ci clean
 all: lint test elab
 
 include $(sort $(wildcard dv/*.mk dv/*/*.mk dv/*/*/*.mk)) syn/syn.mk syn/synth.mk
@@ -38,6 +43,12 @@ test: $(TEST_TARGETS)
 lint: $(LINT_TARGETS)
 
 elab: $(ELAB_TARGETS)
+
+# Everything CI runs, in one make so that the short targets fill the cores beside the
+# long ones. The engine and sweep builds start first. Make starts a target whose
+# prerequisite was still building only after it has started every other job it can, so
+# the RECOVER target run still waits for the unit builds and lints to have started.
+ci: tb-test-recover_perf tb-test sweep-ci mutants lint test elab
 
 clean:
 	rm -rf $(BUILD)

@@ -52,8 +52,9 @@ part is not built yet.
      - VERIFY locates from the top min(T, 256) coefficients of S, the syndromes of the
        nested n - k = 256 code.
      - ``repair-proof-verify`` (model), ``kes-unit`` (the top 256 coefficients of a
-       (1024, 512) syndrome). VERIFY is not built in the RTL, so ``tb-test-verify``
-       checks only its INVALID completion.
+       (1024, 512) syndrome), ``tb-test-verify`` ((4096, 2048) with one bad symbol),
+       ``tb-test-verify_bound`` (128 bad shards in one column and 100 over four
+       columns at n - k = 512)
    * - R5
      - T = 8, f = 0, two bad shards in different columns need two solves, and a limit
        of one fails the stripe inside the bound. A solve that adds nothing repeats.
@@ -139,8 +140,9 @@ part is not built yet.
      - medium
      - Every failing column is tested against the suspects so far with the Omega
        check, and every column they do not explain is solved.
-     - ``repair-proof-verify`` (model). VERIFY is not built in the RTL, so
-       ``tb-test-verify_bound`` checks only its INVALID completion.
+     - ``repair-proof-verify`` (model), ``tb-test-verify_bound`` (bad shards over
+       several columns, within and beyond the bound), ``tb-test-verify_random`` (one to
+       three columns per shard, every column of a tile, several tiles)
    * - R17
      - A stopped DELTA is resubmitted, the difference cancels in tiles already
        written, and the stripe is silently not a codeword.

@@ -15,8 +15,8 @@ builds come from the one configuration struct, the one flow configuration
 Every RAM sits behind ``ev_ram_1p``. With ``EV_ASAP7_MACROS`` defined, which the flow
 always does, a RAM of 1,024 bits or more is tiled onto the platform's
 ``fakeram_512x8`` or ``fakeram_256x64`` macros. The flow refuses an inferred memory over
-4,096 bits. A packed vector is not a memory to the flow, though, so the large flop arrays
-are listed by hand below (see Flop arrays).
+8,192 bits (see Flow settings). A packed vector is not a memory to the flow, though, so
+the large flop arrays are listed by hand below (see Flop arrays).
 
 Every clock gate sits behind ``ev_clock_gate``. With ``EV_ASAP7_CELLS`` defined, which
 the flow also always does, the wrapper places the platform's integrated clock gate
@@ -66,13 +66,16 @@ a step of the flow that stops.
        at either corner.
 
 Extra flow variables go in ``SYN_ORFS_ARGS``, for example
-``make synth SYN_ORFS_ARGS=SYNTH_MEMORY_MAX_BITS=8192``.
+``make synth SYN_ORFS_ARGS=ABC_AREA=1``.
 
 Flow settings
 -------------
 
-Synthesis reads the RTL with the slang frontend and ``SYNTH_ARGS = -noabc``, so ABC
-maps the whole design once, with the speed script at the slow corner. The platform's
+Synthesis reads the RTL with the slang frontend and ``SYNTH_ARGS = -noabc -noshare``.
+With ``-noabc`` ABC maps the whole design once, with the speed script at the slow
+corner. ``-noshare`` skips the SAT-based resource sharing of Yosys, which had not
+finished on the default build after 70 minutes. Without it the coarse pass of
+``make synth`` takes about five minutes. The platform's
 adder map is switched off (an empty ``ADDER_MAP_FILE``) because it places HAxp5 half
 adders, which the platform otherwise keeps out of the design. Macros get a 2 um
 halo, and ``GDS_ALLOW_EMPTY`` covers the fakeram macros, which have no layout. The
@@ -80,6 +83,14 @@ power grid (``syn/pdn.tcl``) is the platform's with the M5 straps at a 2.16 um p
 instead of 5.4 um. A ``fakeram_512x8`` is 4.18 um wide, and at the platform pitch one
 can sit between two M5 straps, where its M4 power rails get no via and the grid step
 stops (see Layout build).
+
+The flow refuses an inferred memory over ``SYNTH_MEMORY_MAX_BITS`` bits, and it counts
+constant tables as well, which Yosys turns into read-only memories before it maps them
+to logic. In ``6c7f056`` ev_kes reads its 512 x 16 kappa table in three places, 8,192
+bits each, so the limit is set to 8,192 in ``syn/config.mk``. At the platform's 4,096
+the default build stops at that check. RAMs never reach it, since the wrapper tiles
+every RAM of 1,024 bits or more onto macros, and flop arrays are not memories to the
+flow (see Flop arrays).
 
 .. list-table::
    :header-rows: 1
@@ -141,15 +152,19 @@ from OpenRCX extraction of the routed design. Every check is on, resets included
 Results after synthesis
 -----------------------
 
-Slack is in ps, area in um^2 and includes the macros. All figures come from one run of
-the target in the first column at the time of writing, and later RTL changes will move
-them.
+Slack is in ps, area in um^2 and includes the macros. Every figure comes from one run
+of the target in the first column on the RTL in the second. ``6c7f056`` is the
+committed RTL with ev_loc, ev_kes, ev_fix and ev_pwr. "Before decode" is the RTL before
+those four units were added, and "working tree, later" is the uncommitted tree that
+followed ``6c7f056``, in which ev_fix no longer looks up the bad-row bitmap and ev_kes
+has its stop input and a split kappa table. Later RTL changes will move every figure.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 7 10 10 10 10 10 11
+   :widths: 18 14 9 7 9 8 9 8 8 8
 
    * - Target
+     - RTL
      - Cells
      - Macros
      - Area
@@ -159,6 +174,7 @@ them.
      - BC setup
      - BC hold
    * - ``make synth`` (``ev_top``)
+     - before decode
      - 356,392
      - 1,296
      - 282,237
@@ -168,6 +184,7 @@ them.
      - 1,570
      - 26
    * - ``synth-unit-xform``
+     - before decode
      - 177,678
      - 0
      - 21,349
@@ -177,6 +194,7 @@ them.
      - 1,675
      - 38
    * - ``synth-unit-spad``
+     - before decode
      - 114,795
      - 1,280
      - 238,160
@@ -186,6 +204,7 @@ them.
      - 923
      - 23
    * - ``synth-unit-seq``
+     - before decode
      - 32,306
      - 256
      - 48,786
@@ -194,7 +213,18 @@ them.
      - 72
      - 1,663
      - 26
+   * - ``synth-unit-seq``
+     - ``6c7f056``
+     - 124,780
+     - 256
+     - 59,107
+     - 570
+     - 1,552
+     - 67
+     - 853
+     - 26
    * - ``synth-unit-rdma``
+     - before decode
      - 77,335
      - 16
      - 22,027
@@ -204,6 +234,7 @@ them.
      - 999
      - 36
    * - ``synth-unit-wdma``
+     - before decode
      - 53,543
      - 0
      - 7,012
@@ -213,6 +244,7 @@ them.
      - 713
      - 37
    * - ``synth-unit-csr``
+     - before decode
      - 32,302
      - 0
      - 4,652
@@ -222,6 +254,7 @@ them.
      - 1,041
      - 31
    * - ``synth-unit-twid``
+     - before decode
      - 4,816
      - 0
      - 693
@@ -231,6 +264,7 @@ them.
      - 1,701
      - 47
    * - ``synth-unit-pwr``
+     - with ev_pwr, before ``6c7f056``
      - 339
      - 0
      - 50
@@ -240,6 +274,7 @@ them.
      - 985
      - 37
    * - ``synth-unit-fix``
+     - ``6c7f056``
      - 106,010
      - 0
      - 11,351
@@ -248,21 +283,124 @@ them.
      - 89
      - 1,044
      - 41
+   * - ``synth-unit-fix``
+     - working tree, later
+     - 36,735
+     - 0
+     - 4,663
+     - 931
+     - 1,848
+     - 96
+     - 1,022
+     - 47
+   * - ``synth-unit-kes``
+     - ``6c7f056``
+     - 62,308
+     - 64
+     - 19,152
+     - 1,235
+     - 1,845
+     - 67
+     - 1,611
+     - 8
+   * - ``synth-unit-kes``
+     - working tree, later
+     - 75,875
+     - 64
+     - 20,912
+     - 915
+     - 1,723
+     - 68
+     - 1,015
+     - 8
 
-The ``synth-unit-pwr`` and ``synth-unit-fix`` rows are from later runs than the
-others, which predate the decode units and ev_pwr. ev_fix is large at the default
-build because it holds the whole scratchpad request for three stages and has a GF
-multiplier for every symbol of an access. ``synth-unit-loc`` and
-``synth-unit-kes`` exist but have no figures yet (see What has not been run).
+Before the decode units, every unit and the full-size design met 360 MHz at both corners
+after synthesis. The worst path of that ``ev_top`` was the 64-bit descriptor-fetch address
+add in ``ev_csr``, about 45 cells deep, with 521 ps of margin before wires are added.
+There are no full-size figures with the decode units yet. On ``6c7f056`` a first
+``make synth`` stopped at the memory check, with the platform's limit of 4,096 bits. A
+second, with the limit of 8,192, passed the check after about five minutes of coarse
+synthesis, finished the fine passes and handed 635,387 generic gates to ABC 42 minutes
+after its start. It was stopped 63 minutes later, still in ABC, which had had only 19
+minutes of CPU time on the loaded machine.
 
-Every unit and the full-size design meet 360 MHz at both corners after synthesis.
-The worst path of ``ev_top`` is the 64-bit descriptor-fetch address add in
-``ev_csr``, about 45 cells deep, with 521 ps of margin before wires are added.
+No path of ev_fix, ev_kes or ev_seq fails at 360 MHz after synthesis. The worst setup
+paths of ev_fix and ev_kes start at an input port. In ev_fix it is the combinational
+``xf_req_valid_i`` to ``forney_req_valid_o`` (968 ps of margin), and in ev_kes the store
+request from ``buf_req_bits_i`` to the bank write data register (1,235 ps). Their worst
+register-to-register paths are the pair compare of ev_fix (``candidate_q`` to
+``pair_q``, 1,809 ps) and the access hit of the ev_kes tracker (``pair_hit_q`` to
+``access_hit_q``, 1,845 ps). The BC hold of 8 ps in ev_kes is the store's write data
+into a macro, with an ideal clock. In the later working tree the worst path of ev_kes is
+combinational, from the new ``stop_i`` to ``cmd_ready_o`` (915 ps of margin against the
+1,111 ps left between the port budgets), so it has to be checked again with ev_seq on
+both sides once the units are timed together.
 
-The full-size and ``ev_xform`` runs were made with ``SYNTH_MEMORY_MAX_BITS=8192``.
-The transposer of ``ev_xform`` holds its two block buffers in one unpacked array of
-8,192 bits, which the memory check refuses although it is meant to be flops, so plain
-``make synth`` stops at that check until the array is declared packed.
+ev_fix is large at the default build because it holds the whole scratchpad request for
+three stages and has a GF multiplier for every symbol of an access. Run again on
+``6c7f056`` it gave exactly the figures of its earlier run. In the later working tree,
+without its eight 4,096-to-1 bitmap lookups, it drops to 36,735 cells. The
+``synth-unit-kes`` run on ``6c7f056`` used a copy of the ev_kes file list with
+``ev_gf_mul`` and ``ev_bank_array`` added, since that list does not elaborate alone.
+Its 64 macros are the 4,096-symbol store.
+
+ev_seq has grown more than three times with the decode programs. On ``6c7f056``,
+``synth-unit-seq`` gives 124,780 cells after the pre-placement buffering (110,548 out of
+Yosys), against 32,306 before, and its Yosys and ABC steps took 28 minutes on the loaded
+machine. No path fails. Its worst setup path is combinational, from ``decode_bits_i`` to
+``decode_bits_o`` through 12 cells (570 ps of margin), and its worst register-to-register
+path is the 32-bit read counter of the parity buffer's bank array (1,552 ps).
+``synth-unit-loc`` has no figures (see Synthesis of ev_loc).
+
+The earlier full-size and ``ev_xform`` runs were made with ``SYNTH_MEMORY_MAX_BITS=8192``
+on the command line, because the transposer of ``ev_xform`` then held its block buffers
+in an unpacked array. That array is packed in ``6c7f056``, and the limit in
+``syn/config.mk`` is there for the ev_kes tables (see Flow settings).
+
+Synthesis of ev_loc
+-------------------
+
+``synth-unit-loc`` has not finished on the default build. A run on the RTL before
+``6c7f056`` was stopped after 35 minutes, 20 of them in ABC, and none has been started
+since, because the machine was shared by other long runs (a load average of 25 to 34 on
+eight cores). What it feeds to ABC is not unusually large, though. The netlist of the
+stopped run has 130,049 gates (287,621 AIG nodes, 72 levels), against 97,555 for ev_seq,
+which mapped in about 20 minutes on the same loaded machine. Elaborated from
+``6c7f056`` and mapped to generic gates module by module (165,208 in all), ev_loc has no
+large flop array and no large multiplexer:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Part of ev_loc
+     - Generic gates
+     - Note
+   * - Store (``u_store``)
+     - 83,400
+     - Four bank arrays of 15,300 each, and 22,300 of request and response selects.
+       The 64 Ki symbols are 256 ``fakeram_512x8``.
+   * - ev_loc's own logic
+     - 25,800
+     - Mostly the command and access selects.
+   * - 42 GF multipliers
+     - 23,000
+     - In the product, form, derivative and Forney steps.
+   * - Root search, Forney, form, derivative
+     - 21,900
+     -
+   * - Coset and Forney tables
+     - 5,200
+     - Eight 512 x 16 banks each, two ``fakeram_512x8`` a bank.
+   * - Product, fill, copy, inverter and the rest
+     - 5,900
+     -
+
+ABC ran alone on the netlist of the stopped run with the flow's speed script, and its
+first step (``&dch``, which computes structural choices by SAT sweeping) had used 3.7
+minutes of CPU time in 17 minutes without finishing when it was stopped. So the stopped
+run was most likely unfinished rather than hung, and ``synth-unit-loc`` needs a machine
+that is not shared to give figures.
 
 Layout build
 ------------
@@ -426,13 +564,56 @@ that port as data. The SDC now leaves every output port named ``*clk_i`` without
 output delay. Timed again with it, before the pre-placement buffering, the ``xform``
 part's worst setup slack is 870 ps, to an output port of the transposer's interface.
 
+ev_seq has grown with the decode programs. On ``6c7f056`` the ``seq`` part synthesizes to
+25,990 cells with 16 macros (``make pnr-part-seq``, before any buffering), against the
+13,246 in the table, and is still within the limit.
+
 The ``xform_transpose`` part (the transposer of ``ev_xform``) is the one that does not
 fit, at 50,523 cells. Its 8,192-bit block store is a flop array (see Flop arrays),
-and until it moves behind ``ev_ram_1p`` it cannot be laid out within the limit. No part
-has been laid out yet. A trial of the flow on the ``seq`` part (16 ``fakeram_512x8``
-macros) completed the floorplan, macro placement and power grid with ``syn/pdn.tcl``,
-and stopped at the power grid with PDN-0233 when run with the platform's grid, as the
-whole build did. The rest of that layout was not run, because the machine was loaded.
+and until it moves behind ``ev_ram_1p`` it cannot be laid out within the limit.
+
+Routed parts
+~~~~~~~~~~~~
+
+Two parts have been taken through the flow on ``6c7f056``, with ``SYN_THREADS=2``.
+``make pnr-part-twid`` routed its part and passed every check in 81 minutes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure (``pnr-part-twid``)
+     - Value
+   * - Cells (without fill and tap cells)
+     - 4,932, no macros
+   * - Cell area, core area, utilization
+     - 597 um^2, 1,524 um^2, 39 %
+   * - Die
+     - 43.3 um square (1,873 um^2)
+   * - Routed wire length
+     - 26,970 um (17,878 um estimated after clock tree synthesis)
+   * - Router DRC violations, unrouted nets, antenna violations
+     - 0, 0, 0
+   * - WC setup, reg to reg
+     - 1,614 ps, 1,789 ps
+   * - WC hold, BC setup, BC hold
+     - 63 ps, 1,804 ps, 50 ps
+
+These are routed figures with the propagated clock and parasitics extracted by OpenRCX.
+The detailed router needed seven iterations, from 2,112 violations down to none.
+
+``make pnr-part-seq`` stopped in clock tree synthesis after 26 minutes, with DPL-0036.
+The two leaf buffers that the tool inserted for the clock of the 16 ``fakeram_512x8``
+macros landed in the 4 um gaps between neighbouring macros. The macro placer had put
+the macros in one row along the top of the core, 4.18 um wide and 4 um apart, which is
+exactly their two 2 um halos. The platform starts the standard-cell rows 2 um from a
+macro edge (``MACRO_ROWS_HALO_X``), so a gap holds no row at all, and the nearest row
+is further than the legalizer searches (500 sites and 100 rows). The part had 25,990
+instances at 40 % utilization after the floorplan. We have not rerun it. A wider halo
+spreads the macros and leaves rows between them, for example
+``make pnr-part-seq SYN_ORFS_ARGS="MACRO_PLACE_HALO='10 10'"``. 10 um is the platform's
+own halo, and it leaves 16 um of rows in a channel, enough for tap cells. That setting
+has not been tried, so ``syn/config.mk`` is unchanged.
 
 Flop arrays
 -----------
@@ -546,19 +727,17 @@ RECOVER target run, which must stay in the tests because it measures a target.
 What has not been run
 ---------------------
 
-* No part of the layout partition has been laid out to the end (``make pnr-part-PART``),
-  so no routed figures exist yet. Only the ``seq`` part has been taken through the
-  floorplan and the power grid.
+* Of the layout partition only the ``twid`` part has been routed. ``pnr-part-seq``
+  stopped in clock tree synthesis (see Routed parts), and no other part has been run
+  through the flow.
 * The parts are not assembled into one layout, and the budgets between them are the
   SDC's port budgets, not figures from a placed neighbour.
 * ``xform_transpose`` is over the limit until its store moves into RAM.
 * Three of the five parts split off ev_loc (``loc_scale_table``, ``loc_deriv``,
-  ``loc_forney``) have not been synthesized as parts, and ``kes`` sits at the limit.
-* ``synth-unit-loc`` and ``synth-unit-kes`` have no figures. A run of
-  ``synth-unit-loc`` at the default build was stopped in ABC after 35 minutes, and
-  ``synth-unit-kes`` needs ``ev_gf_mul`` and ``ev_bank_array`` in the ev_kes file list.
-* ``make synth`` of the default build with ev_loc, ev_kes, ev_fix and ev_pwr was
-  started and had not finished its Yosys passes when the work stopped.
+  ``loc_forney``) and the ``kes`` part have not been synthesized as parts on
+  ``6c7f056``.
+* ``synth-unit-loc`` has no figures (see Synthesis of ev_loc).
+* ``make synth`` has no figures on ``6c7f056`` (see Results after synthesis).
 * The gate-level checks are not set up. They are the synthesized netlist passing one
   top-level test, and the netlist leaving reset with every control output known when
   started from X in Icarus (platform ``*RVT*.v`` and ``empty.v`` cell models).

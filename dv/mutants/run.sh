@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
-# Applies each mutant of mutants.tsv to a copy of the tree and runs its test.
-# Usage: dv/mutants/run.sh [unit ...]   (no unit: every row)
+# Mutant rows of mutants.tsv, one at a time, and their summary.
+# Usage: dv/mutants/run.sh row ID          apply row ID to a copy of the tree and run its test
+#        dv/mutants/run.sh report [unit ...] summary of the rows of those units (no unit: every row)
 # A mutant is killed when its test fails a check, an assertion or the cycle
-# watchdog. A build error or a wall-clock time-out is not a kill.
+# watchdog. A build error or a wall-clock time-out is not a kill, and a row
+# that left no result fails the summary.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -10,17 +12,26 @@ table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 build=${BUILD:-build}
 case $build in
-  /*) work=$build/mutants ;;
-  *) work=$root/$build/mutants ;;
+  /*) ;;
+  *) build=$root/$build ;;
 esac
-jobs=${MUTANT_JOBS:-4}
+work=$build/mutants
 mkdir -p "$work"
 
-# One mutant: copy, apply, run, classify; prints "id<TAB>unit<TAB>result"
-run_one() {
-  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+# The copies compile through the cache of the unmutated tree, so only the files
+# that the fault changes are compiled again
+export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+
+# One row: copy, apply, run, classify; writes and prints "id<TAB>unit<TAB>result"
+run_row() {
+  local id=$1 unit file line old new test
   local copy=$work/$id log current status result
-  rm -rf "$copy"
+  IFS=$'\t' read -r _ unit _ file line old new test < <(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
+  if [ -z "${test:-}" ]; then
+    echo "mutants: no row $id in $table"
+    exit 1
+  fi
+  rm -rf "$copy" "$work/$id.result"
   mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
   current=$(sed -n "${line}p" "$copy/$file")
@@ -41,7 +52,9 @@ lines[line - 1] = new
 open(path, "w").write("\n".join(lines))
 PY
     log=$copy/run.log
-    timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" "$test" BUILD="$copy/build" JOBS=2 >"$log" 2>&1
+    # The copy runs as a make of its own, not as part of the make that called us
+    timeout "${MUTANT_TIMEOUT:-900}" env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+      make -C "$copy" "$test" BUILD="$copy/build" JOBS="${JOBS:-2}" >"$log" 2>&1
     status=$?
     if grep -qE "^%Error(-[A-Z]+)?: [^ ]+\.(sv|svh|v):[0-9]+:[0-9]+: " "$log" &&
       ! grep -qiE "assert|FAIL|watchdog|mismatch" "$log"; then
@@ -58,32 +71,35 @@ PY
     fi
   fi
   [ "$result" = killed ] && rm -rf "$copy"
-  printf '%s\t%s\t%s\n' "$id" "$unit" "$result"
-}
-export -f run_one
-export root work
-
-units=" $* "
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit class file line old new test; do
-  [ "$units" = "  " ] || [[ "$units" == *" $unit "* ]] || continue
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ | sort -n >"$work/report.tsv"
-
-ran=$(wc -l <"$work/report.tsv")
-killed=$(grep -c $'\tkilled$' "$work/report.tsv")
-unkilled=0
-while IFS=$'\t' read -r id unit result; do
+  printf '%s\t%s\t%s\n' "$id" "$unit" "$result" >"$work/$id.result"
   echo "mutant $id ($unit): $result"
-  if [ "$result" != killed ]; then
-    if grep -qP "^$id\t" "$waivers" 2>/dev/null; then
+}
+
+# Summary of the rows of the named units; a row without a result is not killed
+report() {
+  local units=" $* " ran=0 killed=0 unkilled=0 id unit result
+  while IFS=$'\t' read -r id unit _; do
+    [ "$units" = "  " ] || [[ "$units" == *" $unit "* ]] || continue
+    ran=$((ran + 1))
+    result=$(cut -f3 "$work/$id.result" 2>/dev/null)
+    result=${result:-no-result}
+    echo "mutant $id ($unit): $result"
+    if [ "$result" = killed ]; then
+      killed=$((killed + 1))
+    elif [ "$result" != no-result ] && grep -qP "^$id\t" "$waivers" 2>/dev/null; then
       echo "  waived: $(grep -P "^$id\t" "$waivers" | cut -f2-)"
     else
       unkilled=$((unkilled + 1))
     fi
-  fi
-done <"$work/report.tsv"
+  done < <(tail -n +2 "$table")
+  echo "mutants: $ran rows, $killed killed, $unkilled not killed and not waived"
+  [ "$ran" -gt 0 ] || { echo "mutants: FAIL, no row to run"; exit 1; }
+  [ "$unkilled" -eq 0 ] || { echo "mutants: FAIL"; exit 1; }
+  echo "mutants: PASS"
+}
 
-echo "mutants: $ran run, $killed killed, $unkilled not killed and not waived"
-[ "$ran" -gt 0 ] || { echo "mutants: FAIL, no mutant ran"; exit 1; }
-[ "$unkilled" -eq 0 ] || { echo "mutants: FAIL"; exit 1; }
-echo "mutants: PASS"
+case ${1:-} in
+  row) run_row "$2" ;;
+  report) shift; report "$@" ;;
+  *) echo "usage: $0 row ID | report [unit ...]"; exit 2 ;;
+esac

@@ -5,6 +5,8 @@ TB_DIR = $(BUILD)/verif
 TB_TIMEOUT = 900
 # RECOVER (4096, 2048) with 4 KiB shards runs about 7.5 million cycles when it meets its target
 TB_TIMEOUT_recover_perf = 3600
+# VERIFY on random stripes runs about 2.5 million cycles
+TB_TIMEOUT_verify_random = 3600
 # An elaboration $fatal (an illegal configuration) must stop the build despite -Wno-fatal.
 # Verilator's push-down of selects takes half the conversion time of the whole engine and
 # is left out.
