@@ -568,9 +568,10 @@ ev_seq has grown with the decode programs. On ``6c7f056`` the ``seq`` part synth
 25,990 cells with 16 macros (``make pnr-part-seq``, before any buffering), against the
 13,246 in the table, and is still within the limit.
 
-The ``xform_transpose`` part (the transposer of ``ev_xform``) is the one that does not
-fit, at 50,523 cells. Its 8,192-bit block store is a flop array (see Flop arrays),
-and until it moves behind ``ev_ram_1p`` it cannot be laid out within the limit.
+The ``xform_transpose`` part (the transposer of ``ev_xform``) was the one that did not
+fit, at 50,523 cells in the table, because its 8,192-bit block store was a flop array.
+The store is now in eight ``ev_ram_1p`` banks, which the layout build maps to 16
+``fakeram_512x8``. The part has not been synthesized again since.
 
 Routed parts
 ~~~~~~~~~~~~
@@ -609,11 +610,12 @@ the macros in one row along the top of the core, 4.18 um wide and 4 um apart, wh
 exactly their two 2 um halos. The platform starts the standard-cell rows 2 um from a
 macro edge (``MACRO_ROWS_HALO_X``), so a gap holds no row at all, and the nearest row
 is further than the legalizer searches (500 sites and 100 rows). The part had 25,990
-instances at 40 % utilization after the floorplan. We have not rerun it. A wider halo
-spreads the macros and leaves rows between them, for example
-``make pnr-part-seq SYN_ORFS_ARGS="MACRO_PLACE_HALO='10 10'"``. 10 um is the platform's
-own halo, and it leaves 16 um of rows in a channel, enough for tap cells. That setting
-has not been tried, so ``syn/config.mk`` is unchanged.
+instances at 40 % utilization after the floorplan. A second run with a wider halo
+(``make pnr-part-seq MACRO_PLACE_HALO="10 10"``, a command-line setting that overrides
+``syn/config.mk``; 10 um is the platform's own halo) stopped at macro placement after
+three minutes with MPL-0065: with 10 um around each of the 16 macros, the standard
+cells no longer fit in the area left at 40 % utilization. A larger core or a halo
+between the two is the next thing to try, and ``syn/config.mk`` is unchanged.
 
 Flop arrays
 -----------
@@ -621,7 +623,7 @@ Flop arrays
 The flow's memory check sees only inferred memories, so a packed array of flops passes
 it. We looked for every register of 4,096 bits or more outside ``ev_ram_1p`` by
 elaborating each unit with Yosys (``EV_ASAP7_MACROS`` defined) and adding up the flop
-bits of each register. Three are found in the default build:
+bits of each register. Two are found in the default build:
 
 .. list-table::
    :header-rows: 1
@@ -630,10 +632,6 @@ bits of each register. Three are found in the default build:
    * - Register
      - Bits (default, layout)
      - Why it is in flops
-   * - ``ev_xform_transpose.store_q``
-     - 8,192, 8,192
-     - Written by scatter from every access, one line read per cycle. Its owner
-       decides between a RAM per line and a stated exception.
    * - ``ev_rdma_ptab.bad_q``, ``located_q``
      - 4,096 each, 256 each
      - One bit per row, read whole by other units (``bad_rows_o``).
@@ -642,87 +640,79 @@ bits of each register. Three are found in the default build:
      - One bit per row, read by the chunk OR trees every cycle.
 
 The row bitmaps are read in parallel, so no RAM fits them, and in the layout build they
-are small. The transposer store is the one that matters for layout. ev_loc, ev_kes and
-ev_fix have none of 4,096 bits or more. The latest ev_wdma did not elaborate when this
-was checked, so only its committed RTL was scanned, which has none.
+are small. The transposer's block store, 8,192 bits of flops when this scan was made,
+has since moved into eight ``ev_ram_1p`` banks (256 Kib at the default build, 16
+``fakeram_256x64``, and 16 ``fakeram_512x8`` in the layout build), and the scan was not
+repeated on the new RTL. ev_loc, ev_kes and ev_fix had none of 4,096 bits or more.
 
 Continuous integration time
 ---------------------------
 
-The CI script runs ``make lint``, ``make test``, ``make elab`` and ``make mutants``,
-which took about 15 minutes against an aim of ten. To see where the time goes, every
-target of ``make test``, ``make lint`` and ``make elab`` of the committed tree was run
-alone, one after the other, with ``JOBS=2``, on a shared machine that was loaded
-throughout, so the user CPU time is the figure to compare. The tests took 2,272 CPU
-seconds, lint and the structural checks about 80. Almost all of it is the C++ compile
-of the Verilator models. Every model takes 20 to 250 CPU seconds to build, and about
-20 of those go to the Verilator runtime library, which each model compiled again. The
-runs are short. All 24 top-level tests together run in about 65 seconds, against 225
-seconds to compile ``tb_top``.
+The CI script installs what the tests use and runs ``make ci``, which is ``make lint``,
+``make test``, ``make elab`` and ``make mutants`` in one make with one job per core. The
+aim is ten minutes on an eight-core machine.
 
-Three changes cut the compile:
+Almost all of the time is the C++ compile of the Verilator models, 20 to 250 CPU seconds
+each, and one long run. ``tb-test-recover_perf`` simulates RECOVER (4096, 2048) with 4 KiB
+shards, 6.1 million cycles, in about 570 CPU seconds. A profile of that run shows the
+reference model at work for the first 100 seconds or so (GF multiplies, FFT layers and
+the map of expected bytes), and after that the evaluation of the engine itself, not the
+testbench. The engine build followed by this run is the longest chain.
 
-* The Makefile sends Verilator's compiles through ccache when it is installed
-  (``OBJCACHE``), and the CI script installs it. The runtime library is compiled once
-  for all models, and a mutant copy recompiles only the files its change touches.
-* The code that runs every cycle stays at ``-O1``, and the construction and initial
-  code is compiled at ``-O0`` (``OPT_SLOW``). This halves the compile of ``tb_top``
-  (225 to 116 CPU seconds), and ``encode_perf`` ran in 31 CPU seconds against 28,
-  which is within the noise of the loaded machine. Everything at ``-O0`` was tried and
-  dropped: the build was 2.5 times faster but ``encode_perf`` ran 11 times slower.
-* The CI script runs lint, tests and structural checks in one ``make -j$(nproc)`` with
-  two compile jobs per model, so the short targets run beside the long builds instead
-  of in phases of their own.
+The following changes cut the CPU time and shorten the chain:
 
-Run the same way, with an empty cache at the start, the tests took 1,497 CPU seconds
-instead of 2,272:
+* ``make ci`` starts the engine build first, on every core (``TB_BUILD_JOBS``), then the
+  three sweep builds and the unit models that the mutants need, and the short targets
+  fill the cores beside them.
+* Each mutant row is a make target of its own (``mutant-ID``). It runs only after its test
+  has passed on the unmutated tree, and its copy compiles through the same compiler cache,
+  so the mutants run beside the tests and compile little of their own.
+* Verilator concatenates the generated C++ of a model into one file per compile job, so
+  a one-line fault used to change half the objects of its model. The unit models are now
+  compiled file by file (``--output-groups 0``). The csr model then takes 77 CPU seconds
+  instead of 70, and a csr mutant 7 instead of 70, because 43 of its 44 compiles come from
+  the cache. The engine builds keep the grouping. Each of their files reads the header of
+  the whole design, and file by file a threaded ``tb_top`` took 930 CPU seconds against
+  350 for the grouped build.
+* Verilator's push-down of selects (``-fno-dfg-push-down-sels``) is left out of the engine
+  builds and of the Verilator lint of the whole engine. ``lint-top`` falls from 84 to 48
+  CPU seconds with the same result, and the conversion of ``tb_top`` from 89 to 70 (the
+  latter measured on the threaded build).
+* ``tb-test-recover_perf`` can run on a build of its own that spreads the evaluation over
+  threads (``TB_PERF_THREADS``). Its speed has not been measured, so the default is one
+  thread, which runs the test on the shared build.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Target
+   * - Step (cold compiler cache)
      - CPU seconds before
      - CPU seconds after
-   * - ``sweep-ci`` (three builds of ``tb_top``)
-     - 428
-     - 308
-   * - ``tb-test`` (one build, 24 tests)
-     - 295
-     - 167
-   * - ``wdma-unit`` (three builds)
-     - 235
-     - 145
-   * - ``repair-proof``
-     - 227
-     - 141
-   * - ``rdma-unit`` (three builds)
-     - 219
-     - 136
-   * - ``test-seq`` (two builds)
-     - 154
-     - 93
-   * - ``test-xform``
-     - 121
-     - 81
-   * - All test targets
-     - 2,272
-     - 1,497
+   * - ``lint-top``
+     - 84
+     - 48
+   * - csr model build (``csr-test``)
+     - 70
+     - 77
+   * - csr mutant row 1, after ``csr-test``
+     - 70
+     - 7
 
-The mutants gain most. The three ``csr`` mutants took 164 CPU seconds with no cache
-and 23 with the cache the tests had filled.
+These CPU figures were taken on the shared machine with a load of 15 to 35. The final
+``.ci/run`` on a clean clone with an empty home folder, with a layout run of two
+threads beside it, took 36 minutes (12,838 CPU seconds, 6.2 cores busy on average).
+The engine build finished about ten minutes in, and ``tb-test-recover_perf`` then ran
+for about 17 minutes beside the other tests. The aim of ten minutes is missed.
 
-With the decode units in, the CI script was run on a clean clone with an empty home
-folder on the shared eight-core machine. ``make -j8 JOBS=2 lint test elab`` took about
-20 minutes there (18 minutes, 1,104 s, in the working tree with less else running), and
-``make mutants`` 680 s with all 30 rows killed. The aim of ten minutes is missed. The longest chain is the
-``tb_top`` build (five to nine minutes, most of it Verilator's conversion, of which
-the ``dfg-pushDownSels`` stage alone is half) followed by ``tb-test-recover_perf``,
-which simulates 6.1 million cycles in about ten minutes, and two mutant rows rebuild
-``tb_top``. What remains are the four builds of the whole engine (``tb-test`` and three
-sweep points), the unit testbenches built once per configuration, which could share a
-build only if their configuration became a run-time choice in the testbenches, and the
-RECOVER target run, which must stay in the tests because it measures a target.
+What remains is the RECOVER target run. At about 570 CPU seconds after a build of four to
+five minutes it alone takes about 14 minutes, and it must stay in the tests because it
+measures a target. A threaded build or a faster evaluation of the engine is the way to
+shorten it. Make also starts it late, because a target whose prerequisite is still
+building waits until make has started every other job it can, so the RECOVER run needs a
+start of its own as soon as the engine is built. The three sweep points build the whole
+engine three more times (over 700 CPU seconds), and the four mutant rows named with a
+top-level test rebuild it too.
 
 What has not been run
 ---------------------
@@ -732,7 +722,8 @@ What has not been run
   through the flow.
 * The parts are not assembled into one layout, and the budgets between them are the
   SDC's port budgets, not figures from a placed neighbour.
-* ``xform_transpose`` is over the limit until its store moves into RAM.
+* The ``xform_transpose`` part has not been synthesized since its store moved into
+  RAM, so its size against the limit is not known.
 * Three of the five parts split off ev_loc (``loc_scale_table``, ``loc_deriv``,
   ``loc_forney``) and the ``kes`` part have not been synthesized as parts on
   ``6c7f056``.

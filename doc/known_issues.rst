@@ -14,42 +14,39 @@ Features not built
 
    * - Item
      - Reason and effect
-   * - VERIFY in the RTL
-     - ev_kes and the Omega check exist, but ev_seq has no VERIFY program yet. The
-       engine validates a VERIFY descriptor and completes it as INVALID with no AXI4
-       traffic, and bit 3 of the ``JOBS`` register reads 0 (``JOBS`` reads 0x36).
-       ``tb-test-verify`` and ``tb-test-verify_bound`` check that behaviour. Their
-       real checks have run against the reference model only. Design review R4 and
-       R16 are covered in the model only.
-   * - Long write bursts from ev_xform
-     - ev_wdma can join a run of beats of one row into one burst (``XformRunBeats``,
-       measured by ``wdma-unit-runs``: 0.416 row beats per cycle with runs of eight),
-       but the transposer in ev_xform still hands over single beats, so ev_top sets
-       ``XformRunBeats`` to 1. Scratchpad rows (the RECOVER and REPAIR write-out) and
-       zero rows already leave as one burst per row and page. A tile of N = 4,096 has
-       32 columns, one beat per row, and can never give longer bursts.
    * - Layout (``make pnr``)
-     - No part has been routed. A run of the whole layout build (215,826 cells)
-       reached macro placement and tap cells and stopped at the power grid
-       (PDN-0233, a macro between two straps); ``syn/pdn.tcl`` fixes the strap pitch
-       but the whole build was not rerun. The partition (``synth-part-<part>``,
-       ``pnr-part-<part>``) puts every part at or under about 40,000 cells except the
-       transposer (50,523 cells, its 8,192-bit block store in flops) and ev_kes
-       (40,383). Three of the six ev_loc parts were sized from the whole-unit netlist
-       and not synthesized alone. The parts are not assembled, and every cut port gets
-       the block's 30 % budget, so a path across two cuts can exceed a cycle.
-   * - Synthesis of the full default build with the decode units
-     - ``make synth`` has not completed on the build with ev_loc, ev_kes, ev_fix and
-       ev_pwr. ``synth-unit-loc`` was stopped after 35 minutes in ABC, and
-       ``synth-unit-fix`` gives 106,010 cells. The 360 MHz figure in the README
-       predates these units, and no path in them has been timed.
+     - One part is routed: ``make pnr-part-twid`` passed with no DRC error, no
+       unrouted net and positive slack at both corners (see the implementation
+       notes, Routed parts). ``make pnr-part-seq`` stopped in clock tree synthesis
+       (DPL-0036, two clock buffers between macros), and a second run with 10 um
+       macro halos stopped at macro placement (MPL-0065, the cells no longer fit
+       beside the halos at 40 % utilization). No other part has been run through
+       the flow, the whole layout build (215,826 cells) was not
+       rerun after it stopped at the power grid, and the parts are not assembled.
+       Every cut port gets the block's 30 % budget, so a path across two cuts can
+       exceed a cycle. The transposer part (50,523 cells when its store was in
+       flops) has not been synthesized since the store moved into RAM, and three of
+       the six ev_loc parts were sized from the whole-unit netlist only.
+   * - Synthesis of the full default build
+     - ``make synth`` has not completed on the build with the decode units after two
+       attempts. The first stayed in Yosys's SAT sharing pass for over 70 minutes.
+       The second, with that pass left out (``-noshare``), reached ABC with 635,387
+       gates after 42 minutes and was stopped after 1 h 46 min with ABC unfinished on
+       a machine loaded 25 to 34 on eight cores. The best figures are per unit on the
+       default build, after synthesis with an ideal clock and no wire model:
+       ``synth-unit-fix`` +931 ps, ``synth-unit-kes`` +915 ps and ``synth-unit-seq``
+       +570 ps worst setup slack at the slow corner, hold met at both corners.
+       ``synth-unit-loc`` has no figure (its ABC did not finish), and ev_xform and
+       ev_wdma have not been synthesized since their write-out rework. The 360 MHz
+       figure of the whole block predates the decode units.
    * - Gate-level checks
      - The synthesized netlist has not been run through a top-level test, and the
        start from X in Icarus has not been set up.
-   * - Coverage flow
-     - Not set up. The cover points of the verification plan are reached by
-       construction and visible in the test logs, but no line, branch or
-       cover-point figure is collected.
+   * - Coverage figures
+     - ``make coverage`` collects line and toggle coverage of a subset of 33
+       top-level tests (not in CI). No branch or cover-point figure is collected,
+       and the last figures are from a working tree before the final edits (see the
+       verification plan).
 
 Failing tests
 -------------
@@ -66,43 +63,47 @@ Missed or reduced figures
    * - Figure
      - Reason
    * - REPAIR solve time
-     - A solve at n - k = 256 takes 5,103, 74,803 and 601,469 cycles for 1, 16 and
-       128 errors at 16 lanes (``make kes-unit``, test ``perf``), 3.2 to 3.5 times the
-       model's solver count of 1,440, 23,040 and 184,320 cycles at 16 butterflies per
-       cycle. A pass always moves a block of LANES/4 columns, so a single polynomial's
-       transform costs four. There is no target for it.
-   * - Abort during a REPAIR solve
-     - ev_kes has no stop input, so an abort waits until the solve ends, up to about
-       600,000 cycles at n - k = 256. No write is issued after the acknowledgement.
+     - A solve at n - k = 256 takes 2,060, 26,115 and 211,965 cycles for 1, 16 and
+       128 errors at 16 lanes (``make kes-unit``, test ``perf``), 1.43, 1.13 and 1.15
+       times the model's solver count of 1,440, 23,040 and 184,320 cycles. There is
+       no target for it.
+   * - VERIFY with bad columns
+     - Every failing column that the suspects do not explain costs a check, one or
+       two T-point transforms, a solve, a root search and a locator rebuild, about
+       30,000 cycles at N = 1,024. A (1024, 512) stripe with four bad shards over a
+       few columns took 332,000 cycles (``make tb-test-verify_random``). There is no
+       target for it.
    * - Locator transforms of one column
-     - ev_loc's root, coset and N-point transforms use one column of a LANES/4-column
-       block, which costs about 13,000 cycles above the butterfly bound for
-       (4096, 2048). The locator takes 45,916 cycles (``make loc-unit``, test
-       ``big``) against the plan's 60,000.
-   * - Write-out passes of narrow shapes
-     - With ev_fix on the scratchpad path, a write-out pass with the two-layer shape at
-       layer 0 runs at 10.67 of 16 butterflies per cycle and with the one-layer shape
-       at 4.00 of 8 (``make test-xform``). Only ENCODE with n - k of 2, 4 or 16 uses
-       them. A third transposer block buffer would restore the rate.
+     - ev_loc's root, coset and Lambda_B' transforms each hold one polynomial in one
+       column of a LANES/4-column block, so at 16 lanes they take four times their
+       butterfly count. A pass has one shift for all its columns, so a single
+       transform cannot be spread over the block. The locator of (4096, 2048) takes
+       32,184 cycles with chunk 0 erased and 35,021 with 1,500 random rows
+       (``make loc-unit``, test ``big``), against the plan's 60,000.
+   * - Write bursts of the widest tile
+     - A row of a tile leaves as one burst up to the page split, but the tile of
+       N = 4,096 with 4 KiB shards has 32 columns, one beat per row, so its
+       write-out stays at one-beat bursts.
    * - Small jobs with near memory
      - With the record write overlapped, (16, 8) jobs with 64-byte shards run at 0.60
-       jobs per 1,000 cycles with far memory (0.50 before) but 4.72 with near memory
+       jobs per 1,000 cycles with far memory (0.50 before) but 4.68 with near memory
        (4.81 before) (``make tb-test-host_small_jobs``).
-   * - Write runs of ev_wdma
-     - ev_wdma looks up the shard pointer once per beat, so a run of beats leaves at
-       most one beat every two cycles.
    * - REPAIR after a solve
      - A solve drops the prefetched next tile, which costs one more tile load per
        solve.
    * - CI time
-     - ``.ci/run`` took about 31 minutes on a clean clone on the shared eight-core
-       machine (``make lint test elab`` about 20, ``make mutants`` 11) against an aim
-       of ten. The ``tb_top`` build and ``tb-test-recover_perf`` (about ten minutes
-       of simulation) form the longest chain (see the implementation notes).
+     - ``.ci/run`` took 36 minutes on a clean clone with an empty home folder on the
+       eight-core machine (12,838 CPU seconds, a layout run beside it on two cores),
+       against an aim of ten. ``tb-test-recover_perf`` alone simulates for about 17
+       minutes while the other targets share the cores, and starts only after the
+       engine build, and four mutant rows rebuild the whole engine. See the
+       implementation notes, Continuous integration time.
    * - Pass overhead
      - One pass is in flight at a time, and each costs about 20 cycles of drain and
-       set-up, 3 more with ev_fix on the path. On (1024, 960) that is well under 1
-       percent (4.552 data symbols per cycle against 4.555 before).
+       set-up, 3 more with ev_fix on the path. A write-out pass also ends by draining
+       its last transposer block, up to 256 beats, so a whole-half three-layer
+       write-out averages 15.50 butterflies per cycle against 16.00 in steady state
+       (``make test-xform``).
 
 Weaknesses found by review
 --------------------------
@@ -119,18 +120,25 @@ Weaknesses found by review
        codeword. The model shows it on (16, 8) at m = 8, where 40 of 400 stripes
        beyond the bound ended on another codeword. What is kept is that every
        written column is a codeword.
+   * - VERIFY beyond its bound
+     - ev_loc refuses a root search that would take the suspects past n - k, so
+       VERIFY counts that column as unlocated where the reference model adds the
+       roots to the suspects. Within min(n - k, 256)/2 bad shards it cannot happen.
+       ``tb-test-verify_bound`` compares every outcome beyond the bound with the
+       model and found no such stripe.
    * - Area of the decode units
-     - ev_fix looks up the bad-row bitmap for all eight slot rows every cycle (eight
-       4,096-to-1 multiplexers) beside its 32 GF multipliers, ev_loc keeps a working
-       store of 64 Ki symbols, and ev_rdma (bad and located rows) and ev_seq (live
-       rows) keep 4,096-bit bitmaps in flops. ev_fix could take the in-B bit from
-       ev_loc's Forney table instead.
-   * - Timing of the decode units
-     - Not synthesized yet. Paths to watch: ev_fix's Forney multiply in the cycle the
-       factor arrives and its bitmap lookup, ev_loc's table address select fed by
-       ev_fix's rows, its 512-to-1 byte select on the bitmap, ev_kes's store request
-       path (router, its own mux, the packing map, the crossbar) and its 512-entry
-       kappa table read in one cycle.
+     - ev_loc keeps a working store of 64 Ki symbols, and ev_rdma (bad and located
+       rows) and ev_seq (live rows) keep 4,096-bit bitmaps in flops.
+   * - Timing of the decode and write-out units
+     - Paths to watch: ev_fix's Forney multiply in the cycle its factors arrive (a
+       stage of its own needs a longer scratchpad latency at ev_top), ev_kes's store
+       request path (router, its own multiplexer, the packing map, the crossbar),
+       which has no register because the buffer port's read latency is fixed, ev_kes's
+       ``stop_i`` to ``cmd_ready_o`` (combinational, driven from a register in
+       ev_seq), the transposer's write crossbar and 8-to-1 read unskew, and
+       ev_wdma's ready for beats that reuse a run's address. ev_fix, ev_kes and
+       ev_seq meet 360 MHz after synthesis; ev_loc, ev_xform and ev_wdma have no
+       figure on the current RTL.
    * - Q-channel input
      - ``qreqn_i`` is taken as synchronous to ``clk_i``. There is no synchronizer.
    * - Power test tolerances
@@ -140,8 +148,11 @@ Weaknesses found by review
        missing activity term shows only through a wrong result or bus traffic, as the
        ev_spad read FIFO case did before it was fixed.
    * - Abort and reset in a solve
-     - ``tb-test-repair_stop`` times the abort from the bus (every input read, nothing
-       written yet), so it cannot show that the engine was solving at that moment.
+     - ``tb-test-repair_stop`` and ``tb-test-verify_stop`` find the solve through
+       ev_kes's activity bit, which is also high while a command or a coefficient is
+       offered to it, and stop two points of a solve. The ev_kes unit test stops
+       every phase. ev_kes ends a stopped solve only after the rest of its
+       coefficient column, which ev_seq always sends in full.
    * - Decode programs in the ev_seq unit testbench
      - The unit testbench ties off the ev_loc, ev_kes and ev_fix ports, so RECOVER,
        DELTA and REPAIR are tested at the top level only.
@@ -161,9 +172,19 @@ Weaknesses found by review
        function. The RTL crossbar is checked against the same property by a
        concurrent assertion in simulation only.
    * - Module size
-     - ev_seq (881 lines), ev_seq_dec (748) and ev_loc (about 700) are past the
-       600-line guide, mostly in instances and port lists.
+     - ev_seq_verify (667 lines), ev_seq_engine (663) and ev_seq (623) are just past
+       the 600-line guide, but below it without comments, blank lines and
+       assertions (568, 596 and 539).
    * - Top-level lane counts
      - The top-level tests run the default build. Other lane counts and m = 8 are
        reached at the top level only by ``make sweep`` and its CI subset, which run
-       ENCODE and descriptor validation.
+       ENCODE, descriptor validation and VERIFY on random stripes.
+   * - Write checks of the testbench
+     - The memory model's checks on WLAST and burst length have not been seen to
+       fire, because the self-test plants no such fault. The write check takes a
+       burst's buffer from its first strobed byte, does not require contiguous
+       strobes, and cannot tell the running job's buffers from those of a job queued
+       behind it.
+   * - Constant tables and flop arrays
+     - ev_kes's s_r table is exactly 4,096 bits, the flow's memory limit. The scan
+       for flop arrays of 4,096 bits or more was not repeated on this RTL.

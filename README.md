@@ -23,12 +23,12 @@ shards, n - k a power of two and k/n of at least 0.5.
 | ENCODE, doorbell to completion, default build (m = 16, 16 lanes, n up to 4,096) | built, tested at the top level |
 | RECOVER (erasures, up to n - k) | built, tested at the top level (random erasure sets, all parity erased, exactly n - k, errors, abort, reset) |
 | DELTA (parity update after one shard is rewritten) | built, tested at the top level |
-| REPAIR (errors and erasures, n - k up to 256) | built, tested at the top level (within and beyond the bound, solve limit) |
-| VERIFY | not built: completes as INVALID and reads 0 in the JOBS register (JOBS reads 0x36) |
+| REPAIR (errors and erasures, n - k up to 256) | built, tested at the top level (within and beyond the bound, solve limit, abort and reset in a solve) |
+| VERIFY (syndromes, suspects located per failing column, n - k above 256 from the top 256 syndromes) | built, tested at the top level (clean stripes, bad shards within and beyond the bound, abort in a solve); JOBS reads 0x3E |
 | Eight rings, weighted round-robin, completion ring, interrupt coalescing, abort | built, tested |
 | Descriptor validation, read and write errors, fetch errors, reset in traffic | built, tested |
 | Clock enable per unit, idle gating, Q-channel quiesce with retention, wake on doorbell | built (ev_pwr), tested at the top level with the clock stopped |
-| m = 8 and 16, 4 to 32 lanes, maximum lg n 6 to 12 | ENCODE passes at all 36 points of `make sweep`; the decode jobs are tested at the default build only |
+| m = 8 and 16, 4 to 32 lanes, maximum lg n 6 to 12 | ENCODE and descriptor validation pass at all 36 points of `make sweep`; VERIFY runs there too, but was run only at the three points of `sweep-ci`; the other decode jobs are tested at the default build only |
 
 The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -36,17 +36,18 @@ The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| ENCODE (1024, 960), 4 KiB shards, memory latency 300 to 400 cycles | at least 4.0 data symbols per cycle | 4.552 | `make tb-test-encode_perf` |
+| ENCODE (1024, 960), 4 KiB shards, memory latency 300 to 400 cycles | at least 4.0 data symbols per cycle | 4.914 | `make tb-test-encode_perf` |
 | Scratchpad symbol reads per butterfly, same workload | at most 0.7 | 0.625 | `make tb-test-encode_perf` |
 | Parity-buffer reads per butterfly, same workload | reported | 0.333 | `make tb-test-encode_perf` |
-| RECOVER (4096, 2048), 2,048 erased, 4 KiB shards, latency 300 to 400 cycles | within 1.3x of the model's bound of 5,788,288 cycles | 6,136,889 cycles, 1.060x | `make tb-test-recover_perf` (bound: `make model-count`) |
-| Erasure locator of (4096, 2048), 2,048 erased | about 60,000 cycles (plan) | 45,916 cycles | `make loc-unit` |
-| REPAIR solve at n - k = 256, 1, 16 and 128 errors | none | 5,103, 74,803 and 601,469 cycles (model: 1,440, 23,040 and 184,320 solver cycles at 16 butterflies per cycle) | `make kes-unit` |
+| RECOVER (4096, 2048), 2,048 erased, 4 KiB shards, latency 300 to 400 cycles | within 1.3x of the model's bound of 5,788,288 cycles | 6,123,109 cycles, 1.058x | `make tb-test-recover_perf` (bound: `make model-count`) |
+| Erasure locator of (4096, 2048), 2,048 erased | about 60,000 cycles (plan) | 32,184 cycles | `make loc-unit` |
+| REPAIR solve at n - k = 256, 1, 16 and 128 errors | none | 2,060, 26,115 and 211,965 cycles (model: 1,440, 23,040 and 184,320 solver cycles at 16 butterflies per cycle) | `make kes-unit` |
+| Abort during a REPAIR or VERIFY solve | none | acknowledged 46 to 207 cycles after the ABORT write | `make tb-test-repair_stop`, `make tb-test-verify_stop` |
 | Idle clock gating and quiesce | enables low 64 cycles after idle, quiesce accepted within 256 cycles | every enable low 64 cycles after the last write response; idle quiesce accepted after 9 cycles | `make tb-test-power_idle_gating`, `make tb-test-power_quiesce` |
-| Small-job throughput: ENCODE (16, 8), 64-byte shards, rung back to back | reported, no target | 4.72 jobs per 1,000 cycles on one queue and 4.73 on eight queues with near memory (2 to 12 cycles); 0.60 and 0.60 with memory latency 300 to 400 cycles | `make tb-test-host_small_jobs` |
-| Write-out during the ENCODE (1024, 960) workload above | reported, no target | 0.198 write beats per cycle inside write-out runs; every write burst is one beat | `make tb-test-host_write_out` |
-| Clock, full-size design after synthesis, ASAP7 | 360 MHz | +521 ps worst setup slack (slow corner), +26 ps hold (fast corner), no wire model, measured before ev_loc, ev_kes, ev_fix and ev_pwr were added; not rerun with them | `make synth` |
-| Layout build through the OpenROAD flow | routed, no DRC, no negative slack | not reached: the whole build (215,826 cells) stopped at the power grid; the unit partition is set up but no part is routed | `make pnr`, `make pnr-part-<part>` |
+| Small-job throughput: ENCODE (16, 8), 64-byte shards, rung back to back | reported, no target | 4.68 jobs per 1,000 cycles on one queue and 4.69 on eight queues with near memory (2 to 12 cycles); 0.60 and 0.60 with memory latency 300 to 400 cycles | `make tb-test-host_small_jobs` |
+| Parity write-out of ENCODE (1024, 960), 4 KiB shards | reported, no target | one 32-beat burst per tile row (mean 32.00 beats); 0.356 write beats per cycle during write-out | `make tb-test-host_write_bursts` |
+| Clock, full-size design after synthesis, ASAP7 | 360 MHz | not measured on the current design (`make synth` did not finish in two attempts); per unit after synthesis, slow corner, no wire model: ev_fix +931 ps, ev_kes +915 ps, ev_seq +570 ps setup slack, hold met at both corners; the whole design before the decode units: +521 ps | `make synth`, `make synth-unit-fix`, `make synth-unit-kes`, `make synth-unit-seq` |
+| Layout through the OpenROAD flow | routed, no DRC, no negative slack | one part routed: twid, 4,932 cells, no DRC error, +1,614 ps setup and +50 ps hold worst over both corners; the seq part stopped in clock tree synthesis and, with wider macro halos, in macro placement; no other part run | `make pnr-part-twid`, `make pnr-part-seq` |
 
 The synthesis figures use an ideal clock and no wire model (see
 `doc/implementation.rst`). The layout build (4 lanes, n up to 256, small halves, from
@@ -66,11 +67,13 @@ block. The register header for software is `sw/ev_regs.h`. The specification is 
 | `make test` | reference-model proofs, galois cross-check, unit tests, top-level tests |
 | `make lint` | Verilator `-Wall` and slang on each unit and on both shipped builds |
 | `make elab` | Yosys elaboration of both builds: no unintended latch, loop, undriven or multiply driven net |
-| `make mutants` | deliberate one-line RTL faults, each run against the test that must catch it |
+| `make -j8 mutants` | deliberate one-line RTL faults (test bugs planted in a copy of the tree), each run against the test that must catch it |
+| `make coverage` | line and toggle coverage of a subset of the top-level tests, per unit (not in CI) |
 | `make formal` | every SymbiYosys proof |
 | `make sweep` | top-level ENCODE and descriptor validation at every point of m in {8, 16}, lanes in {4, 8, 16, 32} and maximum lg n 6 to 12 (6 to 7 for m = 8); `make test` runs the subset `sweep-ci`: m = 8 with 4 lanes and lg n 7, m = 16 with 32 lanes and lg n 9, m = 16 with 8 lanes and lg n 6 |
 | `make synth`, `make pnr` | synthesis and the OpenROAD flow on ASAP7, outside CI |
 
 `.ci/run` installs what the tests need (galois from PyPI, z3 and ccache when missing) and runs
-`make lint`, `make test`, `make elab` and `make mutants`. It expects Verilator 5.052,
-Yosys with read_slang, SymbiYosys, slang and Verible on the PATH.
+`make ci`, which is `make lint`, `make test`, `make elab` and `make mutants` in one make.
+It expects Verilator 5.052, Yosys with read_slang, SymbiYosys, slang and Verible on the
+PATH.
