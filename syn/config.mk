@@ -61,3 +61,15 @@ export PDN_TCL = $(EV_ROOT)/syn/pdn.tcl
 # macros packed against the edge trap the port logic behind them, where the detailed
 # placer cannot legalize it.
 export RTLMP_BOUNDARY_WT = 0
+
+# Layout parts with macros. The macro placer lines the macros up along one edge, and
+# with the default 2 um halos the gap between two macros holds no standard-cell row
+# (rows start MACRO_ROWS_HALO_X from a macro), so clock buffers placed there cannot be
+# legalized. A 6 um halo leaves an 8 um strip of rows in every gap, and the lower
+# utilization gives the area that the halos take back.
+EV_MACRO_PARTS = ev_part_spad ev_part_seq ev_part_rdma ev_part_xform_transpose \
+	ev_part_loc_store ev_part_kes
+ifneq ($(filter $(DESIGN_NAME),$(EV_MACRO_PARTS)),)
+export MACRO_PLACE_HALO = 6 6
+export CORE_UTILIZATION = 30
+endif

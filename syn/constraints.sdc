@@ -14,19 +14,65 @@ set in_min [expr {0.05 * $clk_period}]
 set out_max [expr {0.30 * $clk_period}]
 set out_min 0
 
-set data_inputs [all_inputs -no_clocks]
-# A layout part passes the clock on to the parts cut out of it through output ports
-# named after their clock input, which carry the clock and no data
-set data_outputs {}
-foreach port [all_outputs] {
-  if {![string match *clk_i [get_property $port name]]} {
-    lappend data_outputs $port
+# A port between two layout parts gets half the cycle on each side, so a path that
+# crosses the cut fits in one cycle whatever the other side does. The ports of a part
+# below the top are all cuts. The top part keeps the block's own ports, and the ports
+# that expose the parts cut out of it are named after the instance path, with a dot.
+set cut_max [expr {0.50 * $clk_period}]
+set design ""
+if {[info exists ::env(DESIGN_NAME)]} {
+  set design $::env(DESIGN_NAME)
+}
+proc ev_is_cut_port {design name} {
+  if {![string match ev_part_* $design]} {
+    return 0
   }
+  if {$design ne "ev_part_top"} {
+    return 1
+  }
+  return [string match *.* $name]
 }
 
-set_input_delay -max $in_max -clock clk_i $data_inputs
+# A layout part passes the clock on to the parts cut out of it through output ports
+# named after their clock input, which carry the clock and no data
+set block_inputs {}
+set cut_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[ev_is_cut_port $design [get_property $port name]]} {
+    lappend cut_inputs $port
+  } else {
+    lappend block_inputs $port
+  }
+}
+set block_outputs {}
+set cut_outputs {}
+foreach port [all_outputs] {
+  set name [get_property $port name]
+  if {[string match *clk_i $name]} {
+    continue
+  }
+  if {[ev_is_cut_port $design $name]} {
+    lappend cut_outputs $port
+  } else {
+    lappend block_outputs $port
+  }
+}
+set data_inputs [concat $block_inputs $cut_inputs]
+set data_outputs [concat $block_outputs $cut_outputs]
+
+if {[llength $block_inputs] > 0} {
+  set_input_delay -max $in_max -clock clk_i $block_inputs
+}
+if {[llength $cut_inputs] > 0} {
+  set_input_delay -max $cut_max -clock clk_i $cut_inputs
+}
 set_input_delay -min $in_min -clock clk_i $data_inputs
-set_output_delay -max $out_max -clock clk_i $data_outputs
+if {[llength $block_outputs] > 0} {
+  set_output_delay -max $out_max -clock clk_i $block_outputs
+}
+if {[llength $cut_outputs] > 0} {
+  set_output_delay -max $cut_max -clock clk_i $cut_outputs
+}
 set_output_delay -min $out_min -clock clk_i $data_outputs
 
 # Port drive and load
