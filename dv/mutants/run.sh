@@ -2,6 +2,7 @@
 # Mutant rows of mutants.tsv, one at a time, and their summary.
 # Usage: dv/mutants/run.sh row ID          apply row ID to a copy of the tree and run its test
 #        dv/mutants/run.sh report [unit ...] summary of the rows of those units (no unit: every row)
+#        dv/mutants/run.sh follow            move the line numbers of rows whose lines moved
 # A mutant is killed when its test fails a check, an assertion or the cycle
 # watchdog. A build error or a wall-clock time-out is not a kill, and a row
 # that left no result fails the summary.
@@ -98,8 +99,32 @@ report() {
   echo "mutants: PASS"
 }
 
+# Rows whose line moved take the line number of the one exact match of their old text.
+# A row with no match or several is printed and left as it is.
+follow() {
+  local id unit class file line old new test matches
+  local updated
+  updated=$(mktemp)
+  head -n 1 "$table" >"$updated"
+  while IFS=$'\t' read -r id unit class file line old new test; do
+    if [ "$(sed -n "${line}p" "$file")" != "$old" ]; then
+      matches=$(grep -nxF -- "$old" "$file" | cut -d: -f1)
+      if [ "$(echo "$matches" | grep -c .)" -eq 1 ]; then
+        echo "mutant $id: line $line moved to $matches"
+        line=$matches
+      else
+        echo "mutant $id: line $line gone or not unique in $file"
+      fi
+    fi
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$class" "$file" "$line" \
+      "$old" "$new" "$test" >>"$updated"
+  done < <(tail -n +2 "$table")
+  mv "$updated" "$table"
+}
+
 case ${1:-} in
   row) run_row "$2" ;;
   report) shift; report "$@" ;;
-  *) echo "usage: $0 row ID | report [unit ...]"; exit 2 ;;
+  follow) follow ;;
+  *) echo "usage: $0 row ID | report [unit ...] | follow"; exit 2 ;;
 esac
