@@ -10,13 +10,13 @@ JOBS ?= $(shell nproc)
 # halves the compile of a large model and leaves its run time about the same.
 VERILATOR_SIM = $(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) $(SIM_GROUPS) \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
+	-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0 $(COV_BUILD_FLAGS)
 # Verilator concatenates the generated files of a model into one per compile job. A unit
 # model compiles every file on its own instead, so that a mutant copy recompiles only the
 # files its fault changes. The engine builds keep the grouping, because each of their
 # files reads the large header of the whole design and ungrouped they take far more CPU.
 SIM_GROUPS = --output-groups 0
-SIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+1
+SIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+1 $(COV_RUN_FLAGS)
 
 # Verilator's C++ compiles go through ccache when it is installed. The runtime library is
 # then compiled once for all models, and a model rebuilt with a one-line change (a mutant
@@ -48,7 +48,7 @@ elab: $(ELAB_TARGETS)
 # long ones. The engine and sweep builds start first. Make starts a target whose
 # prerequisite was still building only after it has started every other job it can, so
 # the RECOVER target run still waits for the unit builds and lints to have started.
-ci: tb-test-recover_perf tb-test sweep-ci mutants lint test elab
+ci: tb-test-recover_perf tb-test sweep-ci mutants lint test elab coverage
 
 clean:
 	rm -rf $(BUILD)

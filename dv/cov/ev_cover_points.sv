@@ -1,0 +1,316 @@
+// Cover points of the verification plan, bound into tb_top
+module ev_cover_points #(
+    parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault
+);
+  import ev_pkg::*;
+  import ev_csr_regs_pkg::*;
+
+  localparam int unsigned MaxReads = 64;
+  localparam int unsigned MaxWrites = 32;
+  localparam int unsigned LongQuiesce = 200;
+  localparam int unsigned PageMask = AxiPageBytes - 1;
+
+  wire clk = tb_top.clk;
+  wire engine_clk = tb_top.engine_clk;
+  wire rst_n = tb_top.ctrl.rst_ni;
+  wire clock_run = tb_top.clock_run;
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  axil_req_t lite_req;
+  axil_rsp_t lite_rsp;
+  assign axi_req  = tb_top.axi.req;
+  assign axi_rsp  = tb_top.axi.rsp;
+  assign lite_req = tb_top.lite.req;
+  assign lite_rsp = tb_top.lite.rsp;
+
+  // Manager port handshakes
+  wire ar_fire = axi_req.ar_valid && axi_rsp.ar_ready;
+  wire r_fire = axi_rsp.r_valid && axi_req.r_ready;
+  wire aw_fire = axi_req.aw_valid && axi_rsp.aw_ready;
+  wire w_fire = axi_req.w_valid && axi_rsp.w_ready;
+  wire b_fire = axi_rsp.b_valid && axi_req.b_ready;
+  wire lite_aw_fire = lite_req.aw_valid && lite_rsp.aw_ready;
+  wire doorbell = lite_req.aw_valid && reg_is_queue(
+      lite_req.aw.addr, NumQueues
+  ) && 32'(lite_req.aw.addr[QueueBlockShift-1:0]) == QRegTail;
+
+  function automatic logic [AxiAddrWidth-1:0] burst_end(axi_ax_t ax);
+    return ax.addr + ((AxiAddrWidth'(ax.len) + 1) << ax.size);
+  endfunction
+
+  // Bursts in flight, and the order of the read IDs
+  int unsigned reads_open;
+  int unsigned writes_open;
+  logic [AxiIdWidth-1:0] read_ids[$];
+  logic read_out_of_order;
+  logic read_interleaved;
+  logic r_in_burst;
+  logic [AxiIdWidth-1:0] r_last_id;
+  logic [AxiAddrWidth-1:0] ar_prev_addr;
+  logic [AxiAddrWidth-1:0] ar_prev_end;
+  logic [AxiAddrWidth-1:0] aw_prev_addr;
+  logic [AxiAddrWidth-1:0] aw_prev_end;
+  logic rst_prev;
+  logic qreqn_prev;
+  logic qacceptn_prev;
+  logic qdeny_prev;
+  int unsigned quiesce_cycles;
+
+  always @(posedge clk) begin
+    read_out_of_order <= 1'b0;
+    read_interleaved <= 1'b0;
+    rst_prev <= rst_n;
+    qreqn_prev <= tb_top.ctrl.qreqn;
+    qacceptn_prev <= tb_top.ctrl.qacceptn;
+    qdeny_prev <= tb_top.ctrl.qdeny;
+    quiesce_cycles <= tb_top.ctrl.qacceptn ? 0 : quiesce_cycles + 1;
+    if (!rst_n) begin
+      reads_open  <= 0;
+      writes_open <= 0;
+      read_ids.delete();
+      r_in_burst <= 1'b0;
+    end else begin
+      reads_open  <= reads_open + 32'(ar_fire) - 32'(r_fire && axi_rsp.r.last);
+      writes_open <= writes_open + 32'(aw_fire) - 32'(b_fire);
+      if (r_fire) begin
+        if (r_in_burst && axi_rsp.r.id != r_last_id) read_interleaved <= 1'b1;
+        r_in_burst <= !axi_rsp.r.last;
+        r_last_id  <= axi_rsp.r.id;
+        if (axi_rsp.r.last) begin
+          for (int i = 0; i < read_ids.size(); i++) begin
+            if (read_ids[i] == axi_rsp.r.id) begin
+              if (i != 0) read_out_of_order <= 1'b1;
+              read_ids.delete(i);
+              break;
+            end
+          end
+        end
+      end
+      if (ar_fire) begin
+        read_ids.push_back(axi_req.ar.id);
+        ar_prev_addr <= axi_req.ar.addr;
+        ar_prev_end  <= burst_end(axi_req.ar);
+      end
+      if (aw_fire) begin
+        aw_prev_addr <= axi_req.aw.addr;
+        aw_prev_end  <= burst_end(axi_req.aw);
+      end
+    end
+  end
+
+  wire ar_page_split = ar_fire && axi_req.ar.addr == ar_prev_end &&
+      (axi_req.ar.addr & PageMask) == 0 && (ar_prev_addr & PageMask) != 0;
+  wire aw_page_split = aw_fire && axi_req.aw.addr == aw_prev_end &&
+      (axi_req.aw.addr & PageMask) == 0 && (aw_prev_addr & PageMask) != 0;
+  wire reset_start = rst_prev && !rst_n;
+
+  // Jobs between ev_csr and ev_seq
+  job_t job;
+  job_end_t job_end;
+  job_ctx_t ctx;
+  desc_fetch_rsp_t fetch_rsp;
+  assign job = tb_top.u_dut.job;
+  assign job_end = tb_top.u_dut.job_end;
+  assign ctx = tb_top.u_dut.job_ctx;
+  wire load_all_zero = tb_top.u_dut.load_done.all_zero;
+  assign fetch_rsp = tb_top.u_dut.fetch_rsp;
+  wire dispatch = tb_top.u_dut.job_valid && tb_top.u_dut.job_ready;
+  wire job_done = tb_top.u_dut.job_end_valid && tb_top.u_dut.job_end_ready;
+  wire job_start = tb_top.u_dut.job_start;
+  wire load_done_valid = tb_top.u_dut.load_done_valid;
+  wire [5:1] jobs_built = tb_top.u_dut.jobs_built;
+
+  // Validation rules of the host interface, from the dispatched descriptor
+  desc_t desc;
+  int unsigned lg_n;
+  int parity;
+  assign desc = job.desc;
+  always_comb begin
+    lg_n   = $clog2(int'(desc.n));
+    parity = 1 << desc.lg_t[3:0];
+  end
+  wire bad_opcode = desc.opcode < 8'd1 || desc.opcode > 8'd5 || !jobs_built[desc.opcode[2:0]];
+  wire bad_flags = desc.flags[7:1] != '0 || desc.reserved != '0;
+  wire bad_n = desc.n < 2 || desc.n > 4096;
+  wire bad_t = desc.lg_t > 8'd11 || 2 * parity > int'(desc.n);
+  wire bad_lg_n = lg_n > Cfg.sym_width - 1 || lg_n > Cfg.lg_n_max;
+  wire bad_bytes = desc.shard_bytes == '0 || desc.shard_bytes[0] || desc.shard_bytes > (1 << 20);
+  wire bad_ptr = desc.ptr_list_addr[2:0] != '0;
+  wire bad_delta = desc.opcode == OpDelta &&
+      (int'(desc.delta_index) >= int'(desc.n) - parity || desc.delta_addr[0]);
+  wire bad_repair_t = desc.opcode == OpRepair && desc.lg_t > 8'd8;
+  wire bad_any = bad_opcode || bad_flags || bad_n || bad_t || bad_lg_n || bad_bytes || bad_ptr ||
+      bad_delta || bad_repair_t;
+
+  // The job in flight, and what its loads found
+  logic job_active;
+  logic [QueueWidth-1:0] job_queue;
+  logic job_legal;
+  logic job_loaded;
+  logic job_nonzero;
+  logic zero_after_nonzero;
+  logic [NumQueues-1:0] abort_start;
+  logic [NumQueues-1:0] prefetched;
+  logic [NumQueues-1:0] loaded;
+  logic [NumQueues-1:0] loaded_prev;
+  logic [NumQueues-1:0] aborting;
+  logic [NumQueues-1:0] idle;
+  logic [NumQueues-1:0] raise_count;
+  logic [NumQueues-1:0] raise_timeout;
+  logic [NumQueues-1:0] raise_over;
+  logic phase_prev;
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_queue
+    assign abort_start[q] = tb_top.u_dut.u_csr.g_queue[q].u_queue.abort_start;
+    assign prefetched[q] = tb_top.u_dut.u_csr.g_queue[q].u_queue.entry_valid_q;
+    assign aborting[q] = tb_top.u_dut.u_csr.g_queue[q].u_queue.aborting_q;
+    assign loaded[q] = tb_top.u_dut.u_csr.g_queue[q].u_queue.enable_q &&
+        tb_top.u_dut.u_csr.g_queue[q].u_queue.head_q != tb_top.u_dut.u_csr.g_queue[q].u_queue.tail_q;
+    assign idle[q] = !prefetched[q] && !tb_top.u_dut.u_csr.running[q] &&
+        !tb_top.u_dut.u_csr.g_queue[q].u_queue.fetching_q &&
+        tb_top.u_dut.u_csr.g_queue[q].u_queue.head_q == tb_top.u_dut.u_csr.g_queue[q].u_queue.tail_q;
+    assign raise_count[q] = tb_top.u_dut.u_csr.g_queue[q].u_queue.u_coal.raise &&
+        !tb_top.u_dut.u_csr.g_queue[q].u_queue.u_coal.expired &&
+        tb_top.u_dut.u_csr.g_queue[q].u_queue.u_coal.pending_q ==
+        tb_top.u_dut.u_csr.g_queue[q].u_queue.u_coal.threshold;
+    assign raise_timeout[q] = tb_top.u_dut.u_csr.g_queue[q].u_queue.u_coal.raise &&
+        tb_top.u_dut.u_csr.g_queue[q].u_queue.u_coal.expired &&
+        tb_top.u_dut.u_csr.g_queue[q].u_queue.u_coal.pending_q <
+        tb_top.u_dut.u_csr.g_queue[q].u_queue.u_coal.threshold;
+    assign raise_over[q] = tb_top.u_dut.u_csr.g_queue[q].u_queue.u_coal.raise &&
+        tb_top.u_dut.u_csr.g_queue[q].u_queue.u_coal.pending_q >
+        tb_top.u_dut.u_csr.g_queue[q].u_queue.u_coal.threshold;
+  end
+
+  always @(posedge engine_clk) begin
+    zero_after_nonzero <= 1'b0;
+    phase_prev <= tb_top.u_dut.u_csr.u_sched.phase_q;
+    if (!rst_n) begin
+      job_active <= 1'b0;
+    end else begin
+      if (dispatch) begin
+        job_active  <= 1'b1;
+        job_queue   <= job.queue;
+        job_legal   <= !bad_any;
+        job_loaded  <= 1'b0;
+        job_nonzero <= 1'b0;
+      end else if (job_done) begin
+        job_active <= 1'b0;
+      end
+      if (load_done_valid) begin
+        job_loaded <= 1'b1;
+        if (!load_all_zero) job_nonzero <= 1'b1;
+        if (load_all_zero && job_nonzero) zero_after_nonzero <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) loaded_prev <= loaded;
+
+  wire phase_flip = tb_top.u_dut.u_csr.u_sched.phase_q != phase_prev;
+  wire cq_full = !tb_top.u_dut.u_csr.u_sched.room;
+  wire [NumQueues-1:0] candidate = tb_top.u_dut.u_csr.u_sched.candidate_i;
+  wire sched_keep = tb_top.u_dut.u_csr.u_sched.keep;
+  wire credit_left = tb_top.u_dut.u_csr.u_sched.credit_q != '0;
+  wire last_candidate =
+      tb_top.u_dut.u_csr.u_sched.candidate_i[tb_top.u_dut.u_csr.u_sched.last_q];
+  wire sched_dispatch = tb_top.u_dut.u_csr.u_sched.dispatch;
+
+  // verilog_format: off
+  // Bus traffic
+  rw_overlap_c : cover property (@(posedge clk) reads_open != 0 && writes_open != 0);
+  reads_max_c : cover property (@(posedge clk) reads_open == MaxReads);
+  writes_max_c : cover property (@(posedge clk) writes_open == MaxWrites);
+  read_out_of_order_c : cover property (@(posedge clk) read_out_of_order);
+  read_interleaved_c : cover property (@(posedge clk) read_interleaved);
+  read_page_split_c : cover property (@(posedge clk) ar_page_split);
+  write_page_split_c : cover property (@(posedge clk) aw_page_split);
+  read_start_unaligned_c : cover property (@(posedge clk) ar_fire && axi_req.ar.addr[5:0] != '0);
+  write_start_unaligned_c : cover property (@(posedge clk) aw_fire && axi_req.aw.addr[5:0] != '0);
+  write_end_unaligned_c : cover property (@(posedge clk)
+      w_fire && axi_req.w.last && !axi_req.w.strb[AxiStrbWidth-1] && axi_req.w.strb != '0);
+  read_slverr_c : cover property (@(posedge clk) r_fire && axi_rsp.r.resp == AxiRespSlverr);
+  read_decerr_c : cover property (@(posedge clk) r_fire && axi_rsp.r.resp == AxiRespDecerr);
+  write_resp_error_c : cover property (@(posedge clk) b_fire && axi_rsp.b.resp[1]);
+  write_out_page_split_c : cover property (@(posedge clk) aw_page_split && ctx.opcode == OpRecover);
+
+  // Job shapes and data
+  t1_c : cover property (@(posedge engine_clk) job_start && ctx.lg_t == 4'd0);
+  t2_c : cover property (@(posedge engine_clk) job_start && ctx.lg_t == 4'd1);
+  t2048_c : cover property (@(posedge engine_clk) job_start && ctx.lg_t == 4'd11);
+  shortened_c : cover property (@(posedge engine_clk)
+      job_start && 32'(ctx.n) != (32'd1 << ctx.lg_n));
+  n_not_multiple_of_t_c : cover property (@(posedge engine_clk)
+      job_start && (32'(ctx.n) & ((32'd1 << ctx.lg_t) - 1)) != 0);
+  zero_chunk_c : cover property (@(posedge engine_clk) load_done_valid && load_all_zero);
+  zero_after_nonzero_c : cover property (@(posedge engine_clk) zero_after_nonzero);
+  zero_stripe_c : cover property (@(posedge engine_clk)
+      job_done && job_end.status == CplOk && job_loaded && !job_nonzero);
+
+  // Rings, scheduling and interrupts
+  cq_full_prefetched_c : cover property (@(posedge engine_clk) cq_full && |prefetched);
+  cq_wrap_c : cover property (@(posedge engine_clk) rst_n && phase_flip);
+  wrr_all_candidates_c : cover property (@(posedge engine_clk) &candidate);
+  wrr_credit_kept_c : cover property (@(posedge engine_clk) sched_dispatch && sched_keep);
+  wrr_credit_lost_c : cover property (@(posedge engine_clk)
+      sched_dispatch && credit_left && !last_candidate);
+  coalesce_count_c : cover property (@(posedge engine_clk) |raise_count);
+  coalesce_timeout_c : cover property (@(posedge engine_clk) |raise_timeout);
+  coalesce_lowered_c : cover property (@(posedge engine_clk) |raise_over);
+
+  // Stops and errors
+  abort_with_traffic_c : cover property (@(posedge engine_clk)
+      tb_top.u_dut.job_abort && (reads_open != 0 || writes_open != 0));
+  abort_prefetched_c : cover property (@(posedge engine_clk) |(abort_start & prefetched));
+  abort_idle_c : cover property (@(posedge engine_clk) |(abort_start & idle));
+  abort_all_queues_c : cover property (@(posedge engine_clk) &aborting);
+  data_read_error_c : cover property (@(posedge engine_clk)
+      job_done && job_end.status == CplReadError && job_end.error_index < DeltaDataError);
+  ptr_list_read_error_c : cover property (@(posedge engine_clk)
+      job_done && job_end.status == CplReadError && job_end.error_index == PtrListError);
+  write_error_c : cover property (@(posedge engine_clk) job_done && job_end.status == CplWriteError);
+  fetch_error_behind_job_c : cover property (@(posedge engine_clk)
+      tb_top.u_dut.fetch_rsp_valid && fetch_rsp.error && job_active && fetch_rsp.queue == job_queue);
+  reset_with_traffic_c : cover property (@(posedge clk)
+      reset_start && (reads_open != 0 || writes_open != 0));
+  access_after_reset_c : cover property (@(posedge clk)
+      rst_n && !rst_prev && (lite_req.aw_valid || lite_req.ar_valid));
+  reset_queues_loaded_c : cover property (@(posedge clk) reset_start && &loaded_prev);
+
+  // Validation, one cover point per rule
+  invalid_opcode_c : cover property (@(posedge engine_clk) dispatch && bad_opcode);
+  invalid_flags_c : cover property (@(posedge engine_clk) dispatch && bad_flags);
+  invalid_n_c : cover property (@(posedge engine_clk) dispatch && bad_n);
+  invalid_t_c : cover property (@(posedge engine_clk) dispatch && bad_t);
+  invalid_lg_n_c : cover property (@(posedge engine_clk) dispatch && bad_lg_n);
+  invalid_bytes_c : cover property (@(posedge engine_clk) dispatch && bad_bytes);
+  invalid_ptr_list_c : cover property (@(posedge engine_clk) dispatch && bad_ptr);
+  invalid_delta_c : cover property (@(posedge engine_clk) dispatch && bad_delta);
+  invalid_repair_t_c : cover property (@(posedge engine_clk) dispatch && bad_repair_t);
+  invalid_erasures_c : cover property (@(posedge engine_clk)
+      job_done && job_end.status == CplInvalid && job_legal);
+
+  // Q-channel
+  quiesce_long_c : cover property (@(posedge clk) quiesce_cycles == LongQuiesce);
+  doorbell_stopped_c : cover property (@(posedge clk) doorbell && !clock_run);
+  write_stopped_c : cover property (@(posedge clk) lite_req.aw_valid && !doorbell && !clock_run);
+  read_stopped_c : cover property (@(posedge clk) lite_req.ar_valid && !clock_run);
+  deny_runnable_c : cover property (@(posedge clk)
+      tb_top.ctrl.qdeny && !qdeny_prev && tb_top.u_dut.csr_runnable);
+  deny_running_c : cover property (@(posedge clk)
+      tb_top.ctrl.qdeny && !qdeny_prev && tb_top.u_dut.csr_busy);
+  deny_register_c : cover property (@(posedge clk)
+      tb_top.ctrl.qdeny && !qdeny_prev && tb_top.u_dut.csr_axil_pending);
+  accept_irq_pending_c : cover property (@(posedge clk)
+      !tb_top.ctrl.qacceptn && qacceptn_prev && |tb_top.ctrl.irq);
+  request_with_doorbell_c : cover property (@(posedge clk)
+      !tb_top.ctrl.qreqn && qreqn_prev && doorbell && lite_aw_fire);
+  exit_at_deny_c : cover property (@(posedge clk)
+      tb_top.ctrl.qreqn && !qreqn_prev && tb_top.ctrl.qdeny);
+  reset_quiesced_c : cover property (@(posedge clk) reset_start && !qacceptn_prev);
+  reset_accepting_c : cover property (@(posedge clk)
+      reset_start && !qreqn_prev && qacceptn_prev);
+  // verilog_format: on
+endmodule
+
+bind tb_top ev_cover_points #(.Cfg(Cfg)) u_cover_points ();
