@@ -1,5 +1,7 @@
 // Test selection by name
 
+`include "ev_tests_cov.svh"
+
 function automatic ev_test_base create_test(string test_name, ev_env env);
   ev_test_encode_perf encode_perf;
   ev_test_encode_4096 encode_4096;
@@ -44,6 +46,7 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
   ev_test_repair_stop repair_stop;
   ev_test_verify_random verify_random;
   ev_test_verify_stop verify_stop;
+  ev_test_decode_errors decode_errors;
   case (test_name)
     "encode_perf": begin
       encode_perf = new(env);
@@ -216,6 +219,10 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
     "verify_stop": begin
       verify_stop = new(env);
       return verify_stop;
+    end
+    "decode_errors": begin
+      decode_errors = new(env);
+      return decode_errors;
     end
     default: return null;
   endcase

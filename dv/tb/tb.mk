@@ -35,6 +35,7 @@ TB_TESTS += recover_random recover_sizes recover_half_rate recover_invalid recov
 	verify_random verify_stop
 TB_TESTS += power_idle_gating power_quiesce power_wake power_deny power_flush power_race \
 	power_reset host_small_jobs host_write_out host_write_bursts
+TB_TESTS += decode_errors
 TB_TEST_RUNS = $(addprefix tb-test-,$(TB_TESTS))
 
 .PHONY: tb-selftest tb-test $(TB_TEST_RUNS)
