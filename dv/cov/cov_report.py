@@ -27,8 +27,9 @@ def read_runs(folder):
         fail(f"no coverage data files in {folder}")
     points = collections.defaultdict(int)
     for path in files:
+        # A run whose model holds no design point (a model proof) still writes the header
         text = path.read_text(encoding="latin-1").splitlines()
-        if len(text) < 2:
+        if not text:
             fail(f"{path} is empty (a run that crashed or was stopped leaves it so)")
         if not text[0].startswith("# SystemC::Coverage"):
             fail(f"{path} is not a Verilator coverage file")
@@ -45,16 +46,23 @@ def read_runs(folder):
 
 
 def read_exclusions(path):
-    # path:first-last, then the reason
+    # path:first[-last] | text of the first line | reason. The text must still match the
+    # source, so an entry whose line has moved or changed fails rather than hides another.
     ranges = []
     for number, line in enumerate(pathlib.Path(path).read_text().splitlines(), start=1):
         if not line.strip() or line.startswith("#"):
             continue
-        match = re.match(r"^(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", line)
+        match = re.match(r"^(\S+):(\d+)(?:-(\d+))?\s*\|\s*(.*?)\s*\|\s*(\S.*)$", line)
         if not match:
             fail(f"{path}:{number}: unparsed line")
-        first = int(match.group(2))
-        ranges.append([match.group(1), first, int(match.group(3) or first), match.group(4), 0])
+        source, first = match.group(1), int(match.group(2))
+        try:
+            text = pathlib.Path(source).read_text().splitlines()[first - 1].strip()
+        except (OSError, IndexError):
+            fail(f"{path}:{number}: {source}:{first} does not exist")
+        if text != match.group(4):
+            fail(f"{path}:{number}: {source}:{first} reads '{text}', not '{match.group(4)}'")
+        ranges.append([source, first, int(match.group(3) or first), match.group(5), 0])
     return ranges
 
 
