@@ -674,6 +674,13 @@ The following changes cut the CPU time and shorten the chain:
   the cache. The engine builds keep the grouping. Each of their files reads the header of
   the whole design, and file by file a threaded ``tb_top`` took 930 CPU seconds against
   350 for the grouped build.
+* Coverage is collected from the runs of ``make test`` themselves, so ``make coverage`` adds
+  no build or run of its own, only the instrumentation and a report of under a second. The
+  instrumented csr model took 125 user CPU seconds against 101 for a plain one, about a
+  quarter more, measured one after the other on the shared machine under load. If the
+  engine build and the mutant copies grow alike, ``make ci`` takes about 3,000 CPU seconds
+  more, some six minutes on eight cores. The run time of the instrumented engine was not
+  measured.
 * Verilator's push-down of selects (``-fno-dfg-push-down-sels``) is left out of the engine
   builds and of the Verilator lint of the whole engine. ``lint-top`` falls from 84 to 48
   CPU seconds with the same result, and the conversion of ``tb_top`` from 89 to 70 (the

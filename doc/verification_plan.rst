@@ -529,100 +529,137 @@ strobes.
        one column, and a VERIFY with six bad shards after each stop, whose suspects
        must be exactly those six.
      -
+   * - ``decode_errors``
+     - Codes of (64, 48) with 1 KiB shards. VERIFY with SLVERR on a data shard, DECERR
+       on a parity shard and SLVERR on the pointer list, and REPAIR with DECERR on a
+       data shard and SLVERR on the pointer list, each a READ_ERROR with the shard's
+       list index or 0xFFFE. REPAIR with SLVERR on the write-back of its one corrected
+       shard, a WRITE_ERROR with that index. A REPAIR after them must correct its
+       shard. Written for the error paths of the decode jobs, and not yet run.
+     -
 
 Cover points
 ------------
 
 These are the situations the tests are meant to reach. Each is reached by
 construction in the named test, and the scoreboard's counters and the test's own
-checks show it in the log. The line and toggle coverage of the design is measured
-separately (see Coverage), and no cover point is collected from it.
+checks show it in the log. Each is also written as one or more cover properties in
+``dv/cov/ev_cover_points.sv``, which is bound into ``tb_top`` of the engine build and
+reads the bus, the register port, the Q-channel and a few nets of ev_top and ev_csr.
+``make coverage`` reports every property as hit or missed (see Coverage).
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 30 16 24 30
 
    * - Cover point
      - Test
      - How it shows
+     - Cover properties
    * - Reads and writes of one job in flight together
      - ``abort_busy``, ``reset_traffic``
      - the test waits for both before acting
+     - ``rw_overlap_c``
    * - 64 reads outstanding, 32 writes outstanding
      - ``encode_perf``, ``abort_busy``
      - peak counts printed by the memory
+     - ``reads_max_c``, ``writes_max_c``
    * - Read data returned out of order across IDs, and interleaved
      - every test with reordering on
      - checked against the stubs in ``tb-selftest``
+     - ``read_out_of_order_c``, ``read_interleaved_c``
    * - Burst split at a 4 KiB boundary, read and write
      - ``unaligned_page``
      - memory protocol check passes on crossing shards
+     - ``read_page_split_c``, ``write_page_split_c``
    * - Shard start not 64-byte aligned, shard end not 64-byte aligned
      - ``unaligned_page``, ``half_rate``, ``encode_random``
      - buffer placement
+     - ``read_start_unaligned_c``, ``write_start_unaligned_c``, ``write_end_unaligned_c``
    * - T = 1, T = 2, T = 2,048
      - ``encode_shapes``, ``encode_4096``
      - job shapes
+     - ``t1_c``, ``t2_c``, ``t2048_c``
    * - Shortened code, n not a multiple of T
      - ``encode_shapes``
      - job shapes
+     - ``shortened_c``, ``n_not_multiple_of_t_c``
    * - All-zero chunk, all-zero tile after a nonzero one, all-zero stripe
      - ``zero_chunks``
      - data placement
+     - ``zero_chunk_c``, ``zero_after_nonzero_c``, ``zero_stripe_c``
    * - Completion ring full with descriptors buffered
      - ``all_queues``, ``cq_full``
      - no record while full, PREFETCHED seen
+     - ``cq_full_prefetched_c``
    * - Completion ring wraps (phase bit flips)
      - ``all_queues``
      - 79 records through an eight-entry ring
+     - ``cq_wrap_c``
    * - Weighted round-robin with every queue a candidate, credit carried and lost
      - ``all_queues``
      - exact order check
+     - ``wrr_all_candidates_c``, ``wrr_credit_kept_c``, ``wrr_credit_lost_c``
    * - Coalescing by count, by timeout, by lowering the count
      - ``irq_coalesce``
      - line and register checks
+     - ``coalesce_count_c``, ``coalesce_timeout_c``, ``coalesce_lowered_c``
    * - Abort of a running job with transfers in flight
      - ``abort_busy``
      - ABORTED or OK record before the acknowledgement
+     - ``abort_with_traffic_c``
    * - Abort with a prefetched descriptor, abort of an idle queue
      - ``abort_prefetched``
      - register checks, no record for the idle queue
+     - ``abort_prefetched_c``, ``abort_idle_c``
    * - Read error on data (SLVERR, DECERR), on the pointer list; write error
      - ``read_error``, ``write_error``
      - error index and status array
+     - ``read_slverr_c``, ``read_decerr_c``, ``data_read_error_c``, ``ptr_list_read_error_c``, ``write_resp_error_c``, ``write_error_c``
    * - Fetch error behind a running job of the same queue
      - ``fetch_error``
      - record order, halt
+     - ``fetch_error_behind_job_c``
    * - Reset with transfers in flight, access in the first cycle after reset
      - ``reset_traffic``
      - acceptance within four cycles
+     - ``reset_with_traffic_c``, ``access_after_reset_c``
    * - Each validation rule
      - ``invalid_desc``
      - one descriptor per rule
+     - ``invalid_opcode_c``, ``invalid_flags_c``, ``invalid_n_c``, ``invalid_t_c``, ``invalid_lg_n_c``, ``invalid_bytes_c``, ``invalid_ptr_list_c``, ``invalid_delta_c``, ``invalid_repair_t_c``, ``invalid_erasures_c``
    * - Reset with all eight queues loaded, abort of all eight queues at once
      - ``reset_traffic``, ``abort_busy``
      - Q_STATUS polled before the reset, eight acknowledgements
+     - ``reset_queues_loaded_c``, ``abort_all_queues_c``
    * - Idle quiesce with the clock stopped for a random time
      - ``power_quiesce``
      - accept latency printed
+     - ``quiesce_long_c``
    * - Doorbell, register write and register read arriving at a stopped clock
      - ``power_wake``
      - QACTIVE and the completion of the access after the exit
+     - ``doorbell_stopped_c``, ``write_stopped_c``, ``read_stopped_c``
    * - Deny for runnable work, a running job and a pending register response
      - ``power_deny``
      - QDENY seen, no dispatch while denied
+     - ``deny_runnable_c``, ``deny_running_c``, ``deny_register_c``
    * - Coalesced completions, by count and by timer, pending at an accept
      - ``power_flush``
      - lines high with the clock stopped
+     - ``accept_irq_pending_c``
    * - Doorbell racing a request, an exit and a deny in every cycle of a window
      - ``power_race``
      - accepts and denies counted
+     - ``request_with_doorbell_c``, ``exit_at_deny_c``
    * - Reset while quiesced and while a request is being accepted
      - ``power_reset``
      - Q-channel state and the first register write after reset
+     - ``reset_quiesced_c``, ``reset_accepting_c``
    * - Write-out row segment split at a 4 KiB page
      - ``host_write_bursts``
      - burst lengths printed for the RECOVER write-out
+     - ``write_out_page_split_c``
 
 Measured targets
 ----------------
@@ -785,36 +822,54 @@ sweep runs too, with names such as ``sweep-m8-l4-g7-invalid_desc``.
 Coverage
 --------
 
-``make coverage`` measures line and toggle coverage of the design under a subset of
-the top-level tests. It is not part of ``make test``. It builds ``tb_top`` again with
-Verilator's ``--coverage-line`` and ``--coverage-toggle`` into ``build/cov`` (the
-testbench and the model are left out by ``dv/cov/cov.vlt``), runs each test of
-``COV_TESTS`` with its own coverage file, merges the files with
-``verilator_coverage`` and writes ``build/cov/report.txt``. The report gives, for
-each of ev_csr, ev_rdma, ev_wdma, ev_xform, ev_seq, ev_loc, ev_kes, ev_fix and
-ev_pwr, the line points (statement blocks and branch arms) and toggle points, how
-many were hit at least once, and the share. A point of a module with several
-instances counts as hit when any instance hit it. For ev_seq and ev_kes it also lists
-the source lines whose blocks were never reached, as runs of lines. The flow fails
-when a run fails or leaves no coverage file or an empty one, when the merged file is
-empty or cannot be parsed, and when a unit has no line or no toggle points.
-``COV_TESTS`` can be set on the command line to measure another subset.
+Coverage comes from the same simulations that ``make test`` runs. Every simulation
+build is made with Verilator's ``--coverage-line`` and ``--coverage-user`` (the
+``COV_BUILD_FLAGS`` of ``dv/cov/cov.mk``), and every run writes its own data file
+into ``build/cov/runs``. The unit testbenches count as much as the top-level tests,
+because they reach corners of a unit that the top level reaches rarely. The
+testbench, the models and the formal harnesses are left out by ``dv/cov/cov.vlt``.
+A run on a fixed seed gives the same data on every make, so the figures move only
+with the RTL and the tests.
 
-The default subset has 33 tests: ``host_write_bursts``, ``encode_shapes``,
-``encode_random``, ``unaligned_page``, ``zero_chunks``, ``all_queues``,
-``irq_coalesce``, ``abort_busy``, ``abort_prefetched``, ``read_error``,
-``write_error``, ``fetch_error``, ``reset_traffic``, ``invalid_desc``,
-``global_halt``, ``register_rules``, ``delta``, ``delta_errors``, ``verify``,
-``verify_bound``, ``recover``, ``recover_errors``, ``recover_abort``,
-``recover_invalid``, ``repair``, ``repair_limit``, ``repair_beyond`` and six power
-tests (all but ``power_race``). The long runs (``encode_perf``, ``recover_perf``,
-``repair_random``) and the stop tests of a solve are left out. On the shared
-eight-core machine the coverage build took about 12 minutes and the runs 18 minutes
-at ``-j2``.
+``make coverage`` runs ``make test`` and then ``dv/cov/cov_report.py``, which reads
+every data file of that make and writes ``build/cov/report.txt``. A point is keyed by
+its source file, line, column and kind, so the instances of a module and the builds of
+a unit at other parameters add up into one point, hit when any of them hit it. The
+report gives for each unit (the folder of ``rtl``, so ``common`` and ``top`` are
+listed beside the eleven units) and for the whole design:
 
-The figures below were measured with ``make coverage`` on a working tree that runs
-VERIFY and has ``XformRunBeats`` at 32, before that tree was committed, so they can
-move a little with the committed RTL.
+* line points (``v_line``, a statement block or a case item) and how many were hit;
+* branch points (``v_branch``, each arm of an ``if`` or a ``?:``) and how many were hit;
+* every cover property of ``dv/cov/ev_cover_points.sv``, hit or missed;
+* the exclusions, each with its reason and the points it removed;
+* the points never reached, up to 40 per unit.
+
+The target is 90 % of the lines and 90 % of the branches of every unit and of the whole
+design, and every cover point hit. A figure under 90 % or a missed cover point fails
+the target unless it is listed in ``dv/cov/known_shortfalls.txt`` with its reason. A
+listed miss is printed as a known shortfall. A listed figure or cover point that is
+met fails the target too, so the list stays true, as the known-failures list does. The
+report also fails when the folder holds no data file, when a file is empty (a run
+that crashed or was stopped), when a line of a file cannot be parsed, when one of the
+eleven units has no line points, when a cover property has no data and when an
+exclusion matches no point.
+
+Source lines are left out of the figures only through ``dv/cov/exclusions.txt``,
+one range of lines per entry with its reason. Code that Verilator does not
+elaborate in any build gives no point, so it is neither counted nor reached. That
+holds for the ASAP7 macro wrappers outside the layout builds and for generate
+branches of configurations that no test builds.
+
+``make ci`` runs ``make coverage``. The instrumented builds and runs cost more CPU
+time than plain ones, but there is no second build or run of any test (see the
+implementation notes, Continuous integration time).
+
+The whole of ``make coverage`` has not been run yet, so ``known_shortfalls.txt`` is
+still empty. The figures below come from the instrumented runs of ``csr-test``,
+``pwr-unit``, ``test-fix-m16_l16``, ``test-twid-m16`` and ``test-fifo`` alone, read
+with ``dv/cov/cov_report.py`` on their data files. Units with no figure were not run
+instrumented. The exclusions are the default arms of three fully decoded state
+machines and two constant functions.
 
 .. list-table::
    :header-rows: 1
@@ -824,79 +879,65 @@ move a little with the committed RTL.
      - Line points
      - Hit
      - Line %
-     - Toggle points
+     - Branch points
      - Hit
-     - Toggle %
+     - Branch %
    * - ev_csr
-     - 241
-     - 235
-     - 97.5
-     - 7,746
-     - 5,852
-     - 75.5
-   * - ev_rdma
-     - 273
-     - 254
-     - 93.0
-     - 11,196
-     - 8,926
-     - 79.7
-   * - ev_wdma
-     - 257
-     - 237
-     - 92.2
-     - 6,898
-     - 5,251
-     - 76.1
-   * - ev_xform
-     - 320
-     - 292
-     - 91.2
-     - 10,740
-     - 9,683
-     - 90.2
-   * - ev_seq
-     - 738
-     - 677
-     - 91.7
-     - 22,212
-     - 15,803
-     - 71.1
-   * - ev_loc
-     - 629
-     - 583
-     - 92.7
-     - 19,288
-     - 17,999
-     - 93.3
-   * - ev_kes
-     - 450
-     - 405
-     - 90.0
-     - 17,342
-     - 15,879
-     - 91.6
-   * - ev_fix
-     - 64
-     - 64
+     - 73
+     - 73
      - 100.0
-     - 1,840
-     - 1,726
-     - 93.8
+     - 166
+     - 165
+     - 99.4
    * - ev_pwr
+     - 15
+     - 15
+     - 100.0
+     - 14
+     - 14
+     - 100.0
+   * - ev_fix
      - 30
      - 30
      - 100.0
-     - 198
-     - 198
+     - 34
+     - 34
      - 100.0
+   * - ev_twid
+     - 12
+     - 12
+     - 100.0
+     - 16
+     - 16
+     - 100.0
+   * - ev_xform (``ev_gf_mul`` only)
+     - 6
+     - 6
+     - 100.0
+     - 2
+     - 2
+     - 100.0
+   * - common (``ev_fifo`` only)
+     - 3
+     - 3
+     - 100.0
+     - 14
+     - 14
+     - 100.0
+   * - All of the above
+     - 139
+     - 139
+     - 100.0
+     - 246
+     - 245
+     - 99.6
 
-Toggle points count every bit of every signal in both directions, including wide
-data buses whose upper bits a short test never sets, so a toggle share below 100 %
-is expected and says less than the line share. Line coverage says that a block ran,
-not that its result was checked. The lines that were never reached move with every
-change of the RTL, so they are not kept here. ``report.txt`` lists them, and the
-unit designers read them against their code.
+ev_rdma, ev_wdma, ev_spad, ev_xform, ev_seq, ev_loc and ev_kes have no figure yet, and
+no cover point of the Cover points table has been read from a run. The one branch missed in
+ev_csr is the ``else`` of a halt that arrives while the engine is already halted. The
+constant functions that build a table of a localparam have points that never run, so
+each one that a report lists is excluded. The first whole ``make coverage`` will list
+more of them, and its misses go into ``known_shortfalls.txt`` or get a test.
 
 Checks of the testbench
 -----------------------
