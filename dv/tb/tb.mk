@@ -35,6 +35,7 @@ TB_TESTS += recover_random recover_sizes recover_half_rate recover_invalid recov
 	verify_random verify_stop
 TB_TESTS += power_idle_gating power_quiesce power_wake power_deny power_flush power_race \
 	power_reset host_small_jobs host_write_out host_write_bursts
+TB_TESTS += decode_errors
 TB_TEST_RUNS = $(addprefix tb-test-,$(TB_TESTS))
 
 .PHONY: tb-selftest tb-test $(TB_TEST_RUNS)
@@ -67,14 +68,14 @@ TB_PERF_TESTS = recover_perf
 TB_PERF_THREADS ?= 1
 TB_PERF_BIN = $(TB_DIR)/$(if $(filter 1,$(TB_PERF_THREADS)),top,perf)/tb_top
 TB_TOP_SRC = -f $(TB_TOP_FILELIST) $(TB_MODEL_SRC) $(TB_IF_SRC) dv/tb/ev_tb_pkg.sv $(TB_SWEEP_PKG) \
-	dv/tb/tb_top.sv
+	dv/tb/tb_top.sv $(COV_POINTS)
 
 $(TB_DIR)/top/tb_top: TB_THREADS = 1
 $(TB_DIR)/perf/tb_top: TB_THREADS = $(TB_PERF_THREADS)
 # Verilator makes as many files as the first -j says, so the group count is given here
 $(TB_DIR)/top/tb_top $(TB_DIR)/perf/tb_top: SIM_GROUPS = --output-groups $(TB_BUILD_JOBS)
 $(TB_DIR)/top/tb_top $(TB_DIR)/perf/tb_top: $(TB_PKG_SRC) $(TB_IF_SRC) $(TB_SWEEP_PKG) dv/tb/tb_top.sv \
-		$(TB_RTL_SRC)
+		$(TB_RTL_SRC) $(COV_POINTS) dv/cov/cov.vlt
 	@test -f $(TB_TOP_FILELIST) || { echo "tb: $(TB_TOP_FILELIST) is missing, ev_top cannot be built"; exit 1; }
 	@mkdir -p $(@D)
 	$(VERILATOR_SIM) $(TB_FLAGS) --threads $(TB_THREADS) --build-jobs $(TB_BUILD_JOBS) \
