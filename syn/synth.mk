@@ -19,18 +19,29 @@ syn-tools:
 		command -v $$tool >/dev/null || { echo "syn: $$tool not found"; exit 1; }; \
 	done
 
-# Full-size design, default configuration
+# Full-size design, default configuration. Flattened, it did not get through Yosys in
+# two hours, so the modules over SYNTH_MINIMUM_KEEP_SIZE gate equivalents are
+# synthesized as modules of their own and only the rest is flattened.
+SYN_TOP_HIER ?= SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000
 SYN_TOP_ARGS = WORK_HOME=$(SYN_BUILD)/top DESIGN_NAME=ev_top \
-	EV_FILELISTS=$(abspath rtl/ev_top.f) EV_EXTRA_FILES=
+	EV_FILELISTS=$(abspath rtl/ev_top.f) EV_EXTRA_FILES= $(SYN_TOP_HIER)
 
-SYN_TOP_SUMMARY = $(SYN_BUILD)/top/reports/asap7/ev_top/base/ev_summary_synth.txt
+SYN_TOP_REPORTS = $(SYN_BUILD)/top/reports/asap7/ev_top/base
+SYN_TOP_SUMMARY = $(SYN_TOP_REPORTS)/ev_summary_synth.txt
+SYN_TOP_UNITS = $(SYN_TOP_REPORTS)/ev_units_synth.txt
+SYN_UNIT_ROWS = u_csr u_rdma u_wdma u_spad u_twid u_xform u_seq u_loc u_kes u_fix u_pwr top between
 
-# A summary left from an earlier run must never pass, so it goes before every run
+# Reports left from an earlier run must never pass, so they go before every run
 synth: syn-tools
 	@test -f rtl/ev_top.f || { echo "synth: rtl/ev_top.f is missing"; exit 1; }
-	rm -f $(SYN_TOP_SUMMARY)
+	rm -f $(SYN_TOP_SUMMARY) $(SYN_TOP_UNITS)
 	$(ORFS_MAKE) $(SYN_TOP_ARGS) synth
 	$(ORFS_MAKE) $(SYN_TOP_ARGS) RUN_SCRIPT=$(SYN_TIMING) RUN_LOG_NAME_STEM=ev_timing run
+	$(ORFS_MAKE) $(SYN_TOP_ARGS) RUN_SCRIPT=$(abspath syn/units.tcl) RUN_LOG_NAME_STEM=ev_units run
+	@cat $(SYN_TOP_UNITS)
+	@for row in $(SYN_UNIT_ROWS); do \
+		grep -q "^$$row " $(SYN_TOP_UNITS) || { echo "synth: no row $$row in $(SYN_TOP_UNITS)"; exit 1; }; \
+	done
 	$(SYN_CHECK) synth $(SYN_TOP_SUMMARY)
 
 # Units alone, through the lint tops that give them the struct types of the default build
