@@ -1,0 +1,99 @@
+# Gate-level checks of the synthesized netlist (outside CI): one ENCODE and one RECOVER
+# top-level test in Verilator, and the reset check from X in Icarus.
+# GATE_BUILD=top takes the netlist of make synth (the default build) and
+# GATE_BUILD=layout the netlist of make synth-layout (4 lanes, n up to 256).
+
+GATE_BUILD ?= top
+GATE_DIR = $(abspath $(BUILD))/gate/$(GATE_BUILD)
+
+GATE_NETLIST_top = $(abspath $(BUILD))/syn/top/results/asap7/ev_top/base/1_2_yosys.v
+GATE_NETLIST_layout = $(abspath $(BUILD))/syn/layout/results/asap7/ev_top_layout/base/1_2_yosys.v
+GATE_TOP_top = ev_top
+GATE_TOP_layout = ev_top_layout
+# The layout build is the sweep point m = 16, 4 lanes, lg N 8 of the testbench
+GATE_DEFINES_layout = -DEV_GATE_LAYOUT -DEV_SWEEP_M=16 -DEV_SWEEP_LANES=4 -DEV_SWEEP_LG_N=8
+GATE_NETLIST ?= $(GATE_NETLIST_$(GATE_BUILD))
+
+# Cell functions come from the libraries the netlist was mapped to, and the clock gate
+# and the macros from the project's own models
+GATE_LIBS = $(addprefix $(SYN_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib)
+GATE_MODELS = $(abspath $(shell sed -e 's#//.*##' rtl/common/asap7/ev_asap7_sim.f))
+GATE_FLAT = $(GATE_DIR)/ev_top_gate.v
+
+# The testbench probes no internal net of the netlist
+GATE_TB_FLAGS = --timescale 1ns/1ps -Idv/tb -Idv/model -Werror-USERFATAL -fno-dfg-push-down-sels \
+	-DEV_TB_NO_PROBES $(GATE_DEFINES_$(GATE_BUILD))
+GATE_TB_SRC = rtl/pkg/ev_pkg.sv $(GATE_MODELS) $(GATE_FLAT) dv/gate/ev_top_gate_wrap.sv \
+	$(TB_MODEL_SRC) $(TB_IF_SRC) dv/tb/ev_tb_pkg.sv $(TB_SWEEP_PKG) dv/tb/tb_top.sv
+GATE_BUILD_JOBS ?= 3
+
+GATE_TESTS = half_rate recover_random
+GATE_ARGS_recover_random = +jobs=2
+GATE_TIMEOUT = 7200
+
+.PHONY: gate gate-tools gate-reset synth-layout $(addprefix gate-test-,$(GATE_TESTS))
+
+gate: gate-reset $(addprefix gate-test-,$(GATE_TESTS))
+
+gate-tools:
+	@for tool in yosys $(VERILATOR) iverilog vvp; do \
+		command -v $$tool >/dev/null || { echo "gate: $$tool not found"; exit 1; }; \
+	done
+	@test -n "$(FLOW_HOME)" -a -f "$(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" || \
+		{ echo "gate: FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
+
+# Synthesis of the layout build alone, for a netlist when the full-size one is too large
+synth-layout: syn-tools
+	$(ORFS_MAKE) $(SYN_LAYOUT_ARGS) synth
+
+$(GATE_NETLIST):
+	@echo "gate: no netlist at $@ (make synth, or make synth-layout for GATE_BUILD=layout)"
+	@exit 1
+
+$(GATE_FLAT): $(GATE_NETLIST) dv/gate/gate_netlist.tcl | gate-tools
+	@mkdir -p $(GATE_DIR)
+	rm -f $@
+	EV_GATE_LIBS="$(GATE_LIBS)" EV_GATE_MODELS="$(GATE_MODELS)" EV_GATE_NETLIST=$(GATE_NETLIST) \
+		EV_GATE_TOP=$(GATE_TOP_$(GATE_BUILD)) EV_GATE_OUT=$@ \
+		nice -n 5 yosys -q -l $(GATE_DIR)/netlist.log -c dv/gate/gate_netlist.tcl >/dev/null \
+		|| { grep ERROR $(GATE_DIR)/netlist.log; exit 1; }
+
+$(GATE_DIR)/sim/tb_top: $(GATE_FLAT) dv/gate/ev_top_gate_wrap.sv $(TB_PKG_SRC) $(TB_IF_SRC) \
+		$(TB_SWEEP_PKG) dv/tb/tb_top.sv
+	@mkdir -p $(@D)
+	$(VERILATOR_SIM) $(GATE_TB_FLAGS) --build-jobs $(GATE_BUILD_JOBS) \
+		--verilate-jobs $(GATE_BUILD_JOBS) --top-module tb_top --Mdir $(@D)/obj -o $@ \
+		$(GATE_TB_SRC) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+$(addprefix gate-test-,$(GATE_TESTS)): gate-test-%: $(GATE_DIR)/sim/tb_top
+	@log=$(GATE_DIR)/$*.log; \
+	timeout $(GATE_TIMEOUT) $< $(SIM_RUN_FLAGS) +test=$* $(GATE_ARGS_$*) > $$log 2>&1; status=$$?; \
+	grep -E '^(PASS|FAIL|MEASURE)|%Error|%Fatal' $$log | head -20; \
+	grep -E '^ERROR' $$log | head -10; \
+	if [ $$status -ne 0 ] || ! grep -qE '^PASS $*( |$$)' $$log; then \
+		echo "gate-test-$*: FAIL (exit $$status, log $$log)"; exit 1; fi; \
+	echo "gate-test-$*: PASS on $(GATE_NETLIST)"
+
+# Control bit positions for the Icarus check, which cannot read ev_pkg
+$(GATE_DIR)/ev_gate_controls.svh: rtl/pkg/ev_pkg.sv dv/gate/ev_gate_controls.sv
+	@mkdir -p $(GATE_DIR)/controls
+	$(VERILATOR) --binary -Wno-fatal -Wno-lint -Wno-style -Irtl/pkg --top-module ev_gate_controls \
+		--Mdir $(GATE_DIR)/controls -o ev_gate_controls rtl/pkg/ev_pkg.sv \
+		dv/gate/ev_gate_controls.sv > $(GATE_DIR)/controls/build.log 2>&1 \
+		|| { tail -20 $(GATE_DIR)/controls/build.log; exit 1; }
+	$(GATE_DIR)/controls/ev_gate_controls | grep -E '^(//|`define)' > $@.tmp
+	grep -q EV_GATE_CHECK_CONTROLS $@.tmp
+	mv $@.tmp $@
+
+# Icarus keeps every net and flop at X until it is driven, unlike Verilator
+gate-reset: $(GATE_FLAT) $(GATE_DIR)/ev_gate_controls.svh dv/gate/tb_gate_reset.sv | gate-tools
+	iverilog -g2012 -o $(GATE_DIR)/tb_gate_reset -I$(GATE_DIR) -s tb_gate_reset \
+		dv/gate/tb_gate_reset.sv $(GATE_FLAT) $(GATE_MODELS) > $(GATE_DIR)/reset_build.log 2>&1 \
+		|| { tail -20 $(GATE_DIR)/reset_build.log; exit 1; }
+	@log=$(GATE_DIR)/reset.log; \
+	timeout $(GATE_TIMEOUT) vvp -n $(GATE_DIR)/tb_gate_reset > $$log 2>&1; status=$$?; \
+	grep -E '^(PASS|FAIL|ERROR)' $$log | head -40; \
+	if [ $$status -ne 0 ] || ! grep -q '^PASS gate_reset' $$log; then \
+		echo "gate-reset: FAIL (exit $$status, log $$log)"; exit 1; fi
