@@ -44,7 +44,13 @@ a step of the flow that stops.
      - What it does
    * - ``make synth``
      - Synthesizes the full-size ``ev_top``, times it at both corners and prints the
-       summary. Fails on a negative setup or hold slack.
+       summary and a table of size and timing per unit. Fails on a negative setup or
+       hold slack.
+   * - ``make synth-layout``
+     - Synthesizes the layout build alone, for the gate-level checks.
+   * - ``make gate``
+     - The gate-level checks (see Gate-level checks) on the netlist of ``make synth``,
+       or of ``make synth-layout`` with ``GATE_BUILD=layout``.
    * - ``make synth-unit-UNIT``
      - The same for one unit alone (``xform``, ``spad``, ``seq``, ``rdma``,
        ``wdma``, ``csr``, ``twid``, ``pwr``, ``loc``, ``kes``, ``fix``). The unit's
@@ -357,6 +363,27 @@ on the command line, because the transposer of ``ev_xform`` then held its block 
 in an unpacked array. That array is packed in ``6c7f056``, and the limit in
 ``syn/config.mk`` is there for the ev_kes tables (see Flow settings).
 
+Full-size synthesis by modules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` now keeps every module over 5,000 gate equivalents as a module of its own
+(``SYNTH_HIERARCHICAL=1``, ``SYNTH_MINIMUM_KEEP_SIZE=5000``, overridable as
+``SYN_TOP_HIER``) and flattens only the rest. The flow then runs the coarse passes of Yosys,
+SAT sharing included, module by module before it flattens, and ABC maps each kept module
+on its own. After timing, ``syn/units.tcl`` prints one row per unit: cells, flops, macros
+and area counted by instance path before the pre-placement buffering, and the worst WC
+setup slack (all paths and register to register) and BC hold slack of the paths that end
+in the unit. Every path to an endpoint counts for the endpoint's unit, and a path that
+starts in another unit also goes into the row ``between``. Cells that ABC made in logic
+that was flattened into ``ev_top`` carry no unit in their name and count as ``top``, with
+the clock gates and the reset synchronizer.
+
+One run of this on the current RTL got through the coarse passes, the sharing pass
+included, in about ten minutes, and was in the fine optimization of the memory-mapped
+design after 90 minutes when the kernel stopped it for lack of memory on the shared
+machine (peak 2.7 GB of its own, 755 s of CPU time at 17 % of one core). There are no
+full-size figures from it.
+
 Synthesis of ev_loc
 -------------------
 
@@ -401,6 +428,47 @@ first step (``&dch``, which computes structural choices by SAT sweeping) had use
 minutes of CPU time in 17 minutes without finishing when it was stopped. So the stopped
 run was most likely unfinished rather than hung, and ``synth-unit-loc`` needs a machine
 that is not shared to give figures.
+
+Gate-level checks
+-----------------
+
+``make gate`` runs the synthesized netlist, outside CI. The netlist is read as the flow
+wrote it, with its top renamed, beside cell models that Yosys writes from the functions in
+the libraries (``read_liberty``) and the project's models of the macros and the clock gate
+(``rtl/common/asap7``). A stand-in for ``ev_top`` (``dv/gate/ev_top_gate_wrap.sv``) gives
+the netlist the parameters and struct ports of the RTL, so the top-level testbench builds
+against it unchanged, with the probes of internal nets left out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Check
+   * - ``gate-test-half_rate``
+     - ENCODE, the top-level test ``half_rate`` in Verilator.
+   * - ``gate-test-recover_random``
+     - RECOVER, ``recover_random`` with two random stripes (``+jobs=2``) in Verilator.
+   * - ``gate-reset``
+     - The netlist in Icarus from X, with no initial value anywhere, through eight cycles
+       of reset. Every AXI and AXI4-Lite valid and ready, every interrupt line,
+       ``qacceptn_o``, ``qdeny_o`` and ``qactive_o`` must be 0 or 1 in each of the 32
+       cycles after reset ends. Icarus cannot read ``ev_pkg``, so the bit positions
+       of these controls in the struct ports come from a small Verilator program
+       (``dv/gate/ev_gate_controls.sv``).
+
+``GATE_BUILD=top`` (the default) takes the netlist of ``make synth``, and
+``GATE_BUILD=layout`` the one of ``make synth-layout``. The testbench is then built at the
+layout build's configuration (m = 16, 4 lanes, lg N up to 8), which both tests fit. A
+missing netlist or tool fails the target.
+
+No check has passed yet. There is no full-size netlist (see Full-size synthesis by
+modules). ``make synth-layout`` gave a netlist of the layout build in 90 minutes on the
+loaded machine. On it, the Verilator build of the testbench was stopped after five
+minutes at 2.3 GB, and the Icarus compile of ``gate-reset`` had not finished after 20
+minutes at 3.9 GB, because the machine had run out of memory. At RTL, built at the layout
+configuration, ``half_rate`` passes in 23,151 cycles and ``recover_random +jobs=2`` in
+34,153 cycles.
 
 Layout build
 ------------
@@ -728,9 +796,8 @@ What has not been run
   ``loc_forney``) and the ``kes`` part have not been synthesized as parts on
   ``6c7f056``.
 * ``synth-unit-loc`` has no figures (see Synthesis of ev_loc).
-* ``make synth`` has no figures on ``6c7f056`` (see Results after synthesis).
-* The gate-level checks are not set up. They are the synthesized netlist passing one
-  top-level test, and the netlist leaving reset with every control output known when
-  started from X in Icarus (platform ``*RVT*.v`` and ``empty.v`` cell models).
+* ``make synth`` has no figures on ``6c7f056`` or on the current RTL (see Results after
+  synthesis).
+* ``make gate`` is set up but has not passed on any netlist (see Gate-level checks).
 * Timing after synthesis has no wire model, and hold at that stage is measured with an
   ideal clock, so neither is a sign-off figure.
