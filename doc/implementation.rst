@@ -462,13 +462,14 @@ against it unchanged, with the probes of internal nets left out.
 layout build's configuration (m = 16, 4 lanes, lg N up to 8), which both tests fit. A
 missing netlist or tool fails the target.
 
-No check has passed yet. There is no full-size netlist (see Full-size synthesis by
-modules). ``make synth-layout`` gave a netlist of the layout build in 90 minutes on the
-loaded machine. On it, the Verilator build of the testbench was stopped after five
-minutes at 2.3 GB, and the Icarus compile of ``gate-reset`` had not finished after 20
-minutes at 3.9 GB, because the machine had run out of memory. At RTL, built at the layout
-configuration, ``half_rate`` passes in 23,151 cycles and ``recover_random +jobs=2`` in
-34,153 cycles.
+There is no full-size netlist yet (see Full-size synthesis by modules), so only the
+layout build has been checked. ``make synth-layout`` gave its netlist in 90 minutes on
+the loaded machine, and ``make gate-reset GATE_BUILD=layout`` passed on it: every
+control output was known in all 32 cycles after reset. The Icarus compile took about 25
+minutes and 3.9 GB. The Verilator build for the two tests was stopped after five minutes
+at 2.3 GB, because the machine had run out of memory, so neither test has run on a
+netlist. At RTL, built at the layout configuration, ``half_rate`` passes in 23,151 cycles
+and ``recover_random +jobs=2`` in 34,153 cycles.
 
 Layout build
 ------------
@@ -798,6 +799,7 @@ What has not been run
 * ``synth-unit-loc`` has no figures (see Synthesis of ev_loc).
 * ``make synth`` has no figures on ``6c7f056`` or on the current RTL (see Results after
   synthesis).
-* ``make gate`` is set up but has not passed on any netlist (see Gate-level checks).
+* Of ``make gate`` only the reset check has passed, on the layout build's netlist. The
+  two top-level tests have not run on a netlist (see Gate-level checks).
 * Timing after synthesis has no wire model, and hold at that stage is measured with an
   ideal clock, so neither is a sign-off figure.
