@@ -8,7 +8,7 @@ CSR_TB_DIR = dv/unit/csr
 CSR_TB_SRC = dv/tb/ev_tb_log.svh $(wildcard $(CSR_TB_DIR)/*.sv $(CSR_TB_DIR)/*.svh)
 CSR_TB_BIN = $(CSR_DIR)/tb_ev_csr
 CSR_TIMEOUT = 600
-CSR_TESTS = regs rings cq_full overlap wrr abort fetch_error write_errors coalescing hold reset random
+CSR_TESTS = regs rings cq_full overlap wrr abort abort_grant fetch_error write_errors coalescing hold reset random
 CSR_TEST_RUNS = $(addprefix csr-test-,$(CSR_TESTS))
 
 .PHONY: csr-test csr-regs-check csr-lint csr-elab $(CSR_TEST_RUNS)

@@ -467,6 +467,52 @@ class ev_csr_tests;
     sw.drain();
   endtask
 
+  // Abort in the cycle of the queue's fetch grant. Queue 3's request is held in the
+  // fetch register while queue 4 waits for its grant, and the register is freed at a
+  // stepped offset from the start of queue 4's abort write, so that the abort lands
+  // before, on and after the grant cycle. The host does not stall during that write, to
+  // keep its latency fixed, and the testbench counts the hits on the grant cycle.
+
+  task automatic test_abort_grant();
+    bit [31:0] value;
+    int unsigned jobs_before;
+    sw.setup_cq(64'h0000_0001_0000_0000, 6);
+    sw.setup_queue(3, 64'h0000_0002_0003_0000, 4, 0);
+    sw.setup_queue(4, 64'h0000_0002_0004_0000, 4, 0);
+    sw.global_enable(1);
+
+    for (int unsigned offset = 0; offset < 16; offset++) begin
+      jobs_before = sb.jobs.size();
+      knobs.fetch_ready_pct = 0;
+      sw.submit(3, 1);
+      `EV_POLL(vif.fetch_req_valid && vif.fetch_req.queue == 3)
+      sw.submit(4, 1);
+      host.wait_cycles(4);
+      host.stall_pct = 0;
+      fork
+        sw.set_queue_ctrl(4, 0, 0, 1);
+        begin
+          repeat (offset) @(negedge vif.clk_i);
+          knobs.fetch_ready_pct = 100;
+        end
+      join
+      host.stall_pct = 30;
+      wait_abort_done(4);
+      for (int unsigned i = jobs_before; i < sb.jobs.size(); i++)
+        if (sb.jobs[i].job.queue == 4)
+          ev_tb_log::error("abort_grant", $sformatf("job of q4 after its abort at offset %0d",
+                                                    offset));
+      sw.set_queue_ctrl(4, 1, 0);
+      sw.drain();
+    end
+    knobs.fetch_ready_pct = 70;
+
+    if (vif.abort_grant_hits == 0)
+      ev_tb_log::error("abort_grant", "no abort landed in its queue's fetch grant cycle");
+    else $display("abort_grant: %0d aborts in their queue's fetch grant cycle",
+                  vif.abort_grant_hits);
+  endtask
+
   // Descriptor fetch errors complete in queue order, then the queue halts
 
   task automatic test_fetch_error();
@@ -830,6 +876,7 @@ class ev_csr_tests;
       "cq_full": test_cq_full();
       "wrr": test_wrr();
       "abort": test_abort();
+      "abort_grant": test_abort_grant();
       "fetch_error": test_fetch_error();
       "write_errors": test_write_errors();
       "coalescing": test_coalescing();

@@ -37,6 +37,7 @@ interface ev_csr_unit_if (
   logic [ev_pkg::NumQueues-1:0] irq;
 
   longint unsigned cycle = 0;
+  int unsigned abort_grant_hits = 0;
 
   always @(posedge clk_i) cycle++;
 endinterface

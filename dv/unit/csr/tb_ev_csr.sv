@@ -52,6 +52,15 @@ module tb_ev_csr;
       .irq_o            (unit_if.irq)
   );
 
+  // Aborts written in the cycle of their queue's fetch grant
+  for (genvar queue = 0; queue < ev_pkg::NumQueues; queue++) begin : g_abort_grant
+    always @(posedge clk) begin
+      if (unit_if.rst_ni && dut.g_queue[queue].u_queue.abort_start &&
+          dut.g_queue[queue].u_queue.fetch_grant_i)
+        unit_if.abort_grant_hits++;
+    end
+  end
+
   // Expected BUILD and JOBS words, from the configuration
   function automatic bit [31:0] build_word();
     bit [31:0] value;
