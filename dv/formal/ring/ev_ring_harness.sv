@@ -896,6 +896,35 @@ module ev_ring_harness
     end
   end
 
+  // Lemmas on ev_csr's own state, which the unbounded proofs of abort_owner and
+  // dispatch_entry keep beside their property
+  logic [1:0] formal_job_state;
+  logic [QueueWidth-1:0] formal_active;
+  queue_set_t formal_aborting;
+  logic formal_run_owner;
+  logic formal_offer_owner;
+  logic formal_run_abort;
+  assign formal_job_state = u_csr.u_sched.job_state_q;
+  assign formal_active = u_csr.u_sched.active_q;
+  queue_set_t formal_entry_known;
+  for (genvar queue = 0; queue < NumActive; queue++) begin : g_formal_queue
+    logic entry_valid;
+    assign formal_aborting[queue] = u_csr.g_queue[queue].u_queue.aborting_q;
+    assign entry_valid = u_csr.g_queue[queue].u_queue.entry_valid_q;
+    assign formal_entry_known[queue] = !entry_valid || u_csr.entry_error[queue] ||
+        (buf_state_q[queue] != BufEmpty && !buf_error_q[queue] &&
+         buf_tag_q[queue] == u_csr.entry[queue].tag &&
+         buf_ring_q[queue] == ring_index_t'(u_csr.head[queue]));
+  end
+  assign formal_run_owner = formal_job_state != 2'd2 ||
+      (out_valid_q && out_queue_q == formal_active && out_phase_q == OutRun);
+  assign formal_offer_owner = formal_job_state != 2'd1 || !job_valid_prev_q ||
+      (out_valid_q && out_queue_q == formal_active && out_phase_q == OutOffer);
+  assign formal_run_abort = !(formal_job_state == 2'd2 ||
+                               (formal_job_state == 2'd1 && job_valid_prev_q)) ||
+      32'(formal_active) >= NumActive || !formal_aborting[formal_active[ActiveWidth-1:0]] ||
+      out_abort_seen_q;
+
   // Yosys takes immediate assertions, so the bounded ones count stall cycles
   queue_set_t fetch_on_time;
   queue_set_t ack_on_time;
@@ -942,6 +971,12 @@ module ev_ring_harness
                            (job_valid && job == job_prev_q));
       cpl_stable : assert (!(cpl_valid_prev_q && !cpl_fire_prev_q) ||
                            (cpl_req_valid && cpl_req == cpl_req_prev_q));
+
+      lemma_abort_known : assert (&(~formal_aborting | aborting_q));
+      lemma_run_owner : assert (formal_run_owner);
+      lemma_offer_owner : assert (formal_offer_owner);
+      lemma_run_abort : assert (formal_run_abort);
+      lemma_entry_known : assert (&formal_entry_known);
 
       cover_first_record : cover (cpl_start);
       cover_aborted_record : cover (record_aborted_o);

@@ -21,7 +21,8 @@ RING_BMC_TASKS = bmc_q2_r2 bmc_q3_r2 bmc_q2_r4
 RING_COVER_TASKS = cover_q2_r2 cover_q2_r4
 RING_TASKS = $(RING_PDR_TASKS) $(RING_BMC_TASKS) $(RING_COVER_TASKS)
 RING_TASK_RUNS = $(addprefix formal-ring-,$(RING_TASKS) quick_q2_r2 quick_q2_r2_reset1)
-RING_TASK_TIMEOUT = 3600
+# Wall-clock limit of each task; pdr tasks also stop at 900 s inside SymbiYosys
+RING_TASK_TIMEOUT = 900
 
 # Simulation builds: name, then active queues, lg ring size and lg completion ring size
 RING_SIMS = q2_r2_c2 q3_r4_c4 q3_r4_c2

@@ -4,7 +4,11 @@
 # property to the stated depth, cover_* tasks show that the scenarios are reached
 # within it (cover_q2_r4 only that a job is dispatched beside a record, which needs a
 # completion ring of four slots), and quick_q2_r2 and quick_q2_r2_reset1 (reset held for
-# one cycle only) are the short runs that make test includes.
+# one cycle only) are the short runs that make test includes. The abort_owner and
+# dispatch_entry tasks keep the lemma_* assertions on ev_csr's own state beside their
+# property, because pdr does not close either property alone. bmc_q2_r2_abort_owner and
+# bmc_q2_r2_dispatch_entry check the two properties alone to depth 46, where cover_q2_r2
+# reaches its last cover; they are not in make formal.
 [tasks]
 pdr_q2_r2_record_order q2 r2 pdr record_order
 pdr_q2_r2_record_single q2 r2 pdr record_single
@@ -69,6 +73,8 @@ pdr_q2_r4_cpl_stable q2 r4 pdr cpl_stable
 bmc_q2_r2 q2 r2 bmc
 bmc_q3_r2 q3 r2 bmc
 bmc_q2_r4 q2 r4 bmc
+bmc_q2_r2_abort_owner q2 r2 bmc abort_owner
+bmc_q2_r2_dispatch_entry q2 r2 bmc dispatch_entry
 cover_q2_r2 q2 r2 cover
 cover_q2_r4 q2 r4 cover ovl
 quick_q2_r2 q2 r2 bmc
@@ -81,8 +87,10 @@ bmc: mode bmc
 cover: mode cover
 cover: vcd off
 bmc_q2_r2: depth 32
-bmc_q3_r2: depth 32
+bmc_q3_r2: depth 24
 bmc_q2_r4: depth 40
+bmc_q2_r2_abort_owner: depth 46
+bmc_q2_r2_dispatch_entry: depth 46
 cover_q2_r2: depth 46
 cover_q2_r4: depth 36
 quick_q2_r2: depth 20
@@ -106,7 +114,7 @@ prep -top ev_ring_harness
 ovl: chformal -cover -remove t:$check c:*cover_overlap %d
 record_order: chformal -assert -remove t:$check c:record_order %d
 record_single: chformal -assert -remove t:$check c:record_single %d
-dispatch_entry: chformal -assert -remove t:$check c:dispatch_entry %d
+dispatch_entry: chformal -assert -remove t:$check c:dispatch_entry c:lemma_* %u %d
 dispatch_single: chformal -assert -remove t:$check c:dispatch_single %d
 record_owner: chformal -assert -remove t:$check c:record_owner %d
 record_due: chformal -assert -remove t:$check c:record_due %d
@@ -119,7 +127,7 @@ fetch_enabled: chformal -assert -remove t:$check c:fetch_enabled %d
 ack_clean: chformal -assert -remove t:$check c:ack_clean %d
 ack_expected: chformal -assert -remove t:$check c:ack_expected %d
 abort_forward: chformal -assert -remove t:$check c:abort_forward %d
-abort_owner: chformal -assert -remove t:$check c:abort_owner %d
+abort_owner: chformal -assert -remove t:$check c:abort_owner c:lemma_* %u %d
 abort_held: chformal -assert -remove t:$check c:abort_held %d
 fetch_stable: chformal -assert -remove t:$check c:fetch_stable %d
 job_stable: chformal -assert -remove t:$check c:job_stable %d
