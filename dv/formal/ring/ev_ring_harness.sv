@@ -973,9 +973,9 @@ module ev_ring_harness
                            (cpl_req_valid && cpl_req == cpl_req_prev_q));
 
       lemma_abort_known : assert (&(~formal_aborting | aborting_q));
-      lemma_run_owner : assert (formal_run_owner);
-      lemma_offer_owner : assert (formal_offer_owner);
-      lemma_run_abort : assert (formal_run_abort);
+      lemma_abort_run_owner : assert (formal_run_owner);
+      lemma_abort_offer_owner : assert (formal_offer_owner);
+      lemma_abort_run : assert (formal_run_abort);
       lemma_entry_known : assert (&formal_entry_known);
 
       cover_first_record : cover (cpl_start);

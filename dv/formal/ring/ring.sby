@@ -127,7 +127,7 @@ fetch_enabled: chformal -assert -remove t:$check c:fetch_enabled %d
 ack_clean: chformal -assert -remove t:$check c:ack_clean %d
 ack_expected: chformal -assert -remove t:$check c:ack_expected %d
 abort_forward: chformal -assert -remove t:$check c:abort_forward %d
-abort_owner: chformal -assert -remove t:$check c:abort_owner c:lemma_* %u %d
+abort_owner: chformal -assert -remove t:$check c:abort_owner c:lemma_abort_* %u %d
 abort_held: chformal -assert -remove t:$check c:abort_held %d
 fetch_stable: chformal -assert -remove t:$check c:fetch_stable %d
 job_stable: chformal -assert -remove t:$check c:job_stable %d
