@@ -3,7 +3,26 @@
 FORMAL_TARGETS += formal-bank-map
 SBY ?= sby
 
+# Checkers of the proofs that the simulation builds bind into the design
+FORMAL_BIND_ROUTE = dv/formal/route/ev_seq_route_props.sv dv/formal/route/ev_seq_route_bind.sv
+FORMAL_BIND_WDMA = dv/formal/wdma/ev_wdma_props.sv dv/formal/wdma/ev_wdma_bind.sv
+FORMAL_BIND = $(FORMAL_BIND_ROUTE) $(FORMAL_BIND_WDMA)
+
 .PHONY: formal formal-bank-map
+
+# One SymbiYosys task: sby file, task, work folder and wall-clock limit in seconds. It must
+# end in PASS within the limit; a failure, an unknown result or a time-out fails the target.
+define formal_task
+	@mkdir -p $(3)
+	@log=$(3)/$(2).log; \
+	timeout $(4) $(SBY) -f -d $(3)/$(2) $(1) $(2) > $$log 2>&1; \
+	if grep -q 'DONE (PASS, rc=0)' $$log; then \
+		echo "$(notdir $(3)) $(2): PASS in $$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$$/\1/p' $$log | head -1) s"; \
+	else \
+		grep -E 'summary|DONE|ERROR|Error' $$log | tail -20; \
+		echo "$(notdir $(3)) $(2): FAIL (limit $(4) s, log $$log)"; exit 1; \
+	fi
+endef
 
 # Recipe-time expansion, because fragments included later still append to FORMAL_TARGETS
 formal:

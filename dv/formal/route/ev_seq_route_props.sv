@@ -1,0 +1,193 @@
+// Exclusive ownership of ev_xform's pass port and buffer port in ev_seq_route
+
+module ev_seq_route_props #(
+    parameter int unsigned PassBits = 8,
+    parameter int unsigned ReqBits = 8,
+    parameter int unsigned RspBits = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input ev_pkg::pass_owner_e owner_i,
+
+    // Pass port, with the buffer field of each pass
+    input logic                          seq_pass_valid_i,
+    input logic                          seq_pass_ready_o,
+    input logic         [PassBits-1:0]   seq_pass_i,
+    input ev_pkg::xf_buffer_e            seq_buffer_i,
+    input logic                          seq_pass_done_valid_o,
+    input logic                          loc_pass_valid_i,
+    input logic                          loc_pass_ready_o,
+    input logic         [PassBits-1:0]   loc_pass_i,
+    input ev_pkg::xf_buffer_e            loc_buffer_i,
+    input logic                          loc_pass_done_valid_o,
+    input logic                          kes_pass_valid_i,
+    input logic                          kes_pass_ready_o,
+    input logic         [PassBits-1:0]   kes_pass_i,
+    input ev_pkg::xf_buffer_e            kes_buffer_i,
+    input logic                          kes_pass_done_valid_o,
+    input logic                          pass_valid_o,
+    input logic                          pass_ready_i,
+    input logic         [PassBits-1:0]   pass_o,
+    input logic                          pass_done_valid_i,
+
+    // Buffer port and the three stores
+    input logic               xf_buf_req_valid_i,
+    input logic [ReqBits-1:0] xf_buf_req_i,
+    input logic [RspBits-1:0] xf_buf_rsp_o,
+    input logic               pbuf_req_valid_o,
+    input logic [ReqBits-1:0] pbuf_req_o,
+    input logic [RspBits-1:0] pbuf_rsp_i,
+    input logic               loc_buf_req_valid_o,
+    input logic [ReqBits-1:0] loc_buf_req_o,
+    input logic [RspBits-1:0] loc_buf_rsp_i,
+    input logic               kes_buf_req_valid_o,
+    input logic [ReqBits-1:0] kes_buf_req_o,
+    input logic [RspBits-1:0] kes_buf_rsp_i,
+    input logic               coef_req_valid_i,
+    input logic               in_flight_o
+);
+
+  // Pass in flight as the ports show it
+  logic                flight_q;
+  ev_pkg::pass_owner_e flight_owner_q;
+  ev_pkg::xf_buffer_e  flight_buffer_q;
+  logic                port_take;
+  logic                seq_take;
+  logic                loc_take;
+  logic                kes_take;
+  ev_pkg::xf_buffer_e  take_buffer;
+
+  assign port_take = pass_valid_o && pass_ready_i;
+  assign seq_take = seq_pass_valid_i && seq_pass_ready_o;
+  assign loc_take = loc_pass_valid_i && loc_pass_ready_o;
+  assign kes_take = kes_pass_valid_i && kes_pass_ready_o;
+
+  always_comb begin
+    take_buffer = seq_buffer_i;
+    if (loc_take) take_buffer = loc_buffer_i;
+    if (kes_take) take_buffer = kes_buffer_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= 1'b0;
+      flight_owner_q <= ev_pkg::PassOwnerSeq;
+      flight_buffer_q <= ev_pkg::BufParity;
+    end else if (port_take) begin
+      flight_q <= 1'b1;
+      flight_owner_q <= owner_i;
+      flight_buffer_q <= take_buffer;
+    end else if (pass_done_valid_i) begin
+      flight_q <= 1'b0;
+    end
+  end
+
+  // Neighbours: ev_seq names a legal owner and buffer and keeps its coefficient reads out
+  // of a parity pass, ev_xform takes one pass at a time and ends only the one it took
+  logic owner_legal;
+  logic buffer_legal;
+  logic xform_one_pass;
+  logic xform_done_taken;
+  logic coef_outside_pass;
+
+  assign owner_legal = owner_i != ev_pkg::pass_owner_e'(2'd3);
+  assign buffer_legal = !(seq_pass_valid_i && seq_buffer_i == ev_pkg::xf_buffer_e'(2'd3)) &&
+      !(loc_pass_valid_i && loc_buffer_i == ev_pkg::xf_buffer_e'(2'd3)) &&
+      !(kes_pass_valid_i && kes_buffer_i == ev_pkg::xf_buffer_e'(2'd3));
+  assign xform_one_pass = !(pass_ready_i && flight_q);
+  assign xform_done_taken = !pass_done_valid_i || flight_q;
+  assign coef_outside_pass = !(coef_req_valid_i && flight_q &&
+                               flight_buffer_q == ev_pkg::BufParity);
+
+  // Pass port: one owner's handshake at a time, and it is the port's handshake
+  logic pass_single;
+  logic pass_match;
+  logic pass_payload;
+  logic done_owner;
+  logic flight_match;
+
+  assign pass_single = !(seq_pass_ready_o && loc_pass_ready_o) &&
+      !(seq_pass_ready_o && kes_pass_ready_o) && !(loc_pass_ready_o && kes_pass_ready_o);
+  assign pass_match = port_take == (seq_take || loc_take || kes_take);
+  assign pass_payload = !port_take || (seq_take && pass_o == seq_pass_i) ||
+      (loc_take && pass_o == loc_pass_i) || (kes_take && pass_o == kes_pass_i);
+  assign done_owner =
+      seq_pass_done_valid_o == (pass_done_valid_i && flight_owner_q == ev_pkg::PassOwnerSeq) &&
+      loc_pass_done_valid_o == (pass_done_valid_i && flight_owner_q == ev_pkg::PassOwnerLoc) &&
+      kes_pass_done_valid_o == (pass_done_valid_i && flight_owner_q == ev_pkg::PassOwnerKes);
+  assign flight_match = in_flight_o == flight_q;
+
+  // Buffer port: while a pass runs, only the store its handshake chose sees ev_xform's
+  // requests, and the parity buffer otherwise only ev_seq's coefficient reads
+  logic store_select;
+  logic store_data;
+
+  assign store_select = !flight_q ||
+      (loc_buf_req_valid_o == (xf_buf_req_valid_i && flight_buffer_q == ev_pkg::BufLocator) &&
+       kes_buf_req_valid_o == (xf_buf_req_valid_i && flight_buffer_q == ev_pkg::BufSolver) &&
+       pbuf_req_valid_o == (coef_req_valid_i ||
+                            (xf_buf_req_valid_i && flight_buffer_q == ev_pkg::BufParity)));
+  always_comb begin
+    store_data = 1'b1;
+    if (flight_q && xf_buf_req_valid_i) begin
+      case (flight_buffer_q)
+        ev_pkg::BufLocator:
+        store_data = loc_buf_req_o == xf_buf_req_i && xf_buf_rsp_o == loc_buf_rsp_i;
+        ev_pkg::BufSolver:
+        store_data = kes_buf_req_o == xf_buf_req_i && xf_buf_rsp_o == kes_buf_rsp_i;
+        default: store_data = pbuf_req_o == xf_buf_req_i && xf_buf_rsp_o == pbuf_rsp_i;
+      endcase
+    end
+  end
+
+  // verilog_format: off
+`ifdef FORMAL
+  logic formal_started = 1'b0;
+  always_ff @(posedge clk_i) formal_started <= 1'b1;
+  always_comb if (!formal_started) assume (!rst_ni);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      owner_legal_m : assume (owner_legal);
+      buffer_legal_m : assume (buffer_legal);
+      xform_one_pass_m : assume (xform_one_pass);
+      xform_done_taken_m : assume (xform_done_taken);
+      coef_outside_pass_m : assume (coef_outside_pass);
+
+      pass_single_a : assert (pass_single);
+      pass_match_a : assert (pass_match);
+      pass_payload_a : assert (pass_payload);
+      done_owner_a : assert (done_owner);
+      flight_match_a : assert (flight_match);
+      store_select_a : assert (store_select);
+      store_data_a : assert (store_data);
+
+      all_offer_c : cover (seq_pass_valid_i && loc_pass_valid_i && kes_pass_valid_i && port_take);
+      loc_store_c : cover (flight_q && flight_buffer_q == ev_pkg::BufLocator && xf_buf_req_valid_i &&
+                           seq_pass_valid_i && kes_pass_valid_i);
+      kes_done_c : cover (kes_pass_done_valid_o && loc_pass_valid_i);
+    end
+  end
+`else
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  owner_legal_a : assert property (owner_legal);
+  buffer_legal_a : assert property (buffer_legal);
+  xform_one_pass_a : assert property (xform_one_pass);
+  xform_done_taken_a : assert property (xform_done_taken);
+  coef_outside_pass_a : assert property (coef_outside_pass);
+
+  pass_single_a : assert property (pass_single);
+  pass_match_a : assert property (pass_match);
+  pass_payload_a : assert property (pass_payload);
+  done_owner_a : assert property (done_owner);
+  flight_match_a : assert property (flight_match);
+  store_select_a : assert property (store_select);
+  store_data_a : assert property (store_data);
+`endif
+  // verilog_format: on
+
+endmodule
