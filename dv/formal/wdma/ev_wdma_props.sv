@@ -1,0 +1,187 @@
+// No write of a job after ev_wdma has acknowledged its stop, and one answer per
+// completion record, only after the record's own write has had its response
+
+module ev_wdma_props #(
+    parameter int unsigned IdWidth = ev_pkg::AxiIdWidth
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic job_start_i,
+    input logic job_stop_i,
+    input logic idle_o,
+    input logic write_valid_i,
+
+    input logic                             cpl_req_valid_i,
+    input logic                             cpl_req_ready_o,
+    input logic [ev_pkg::HostAddrWidth-1:0] cpl_addr_i,
+    input logic                             cpl_rsp_valid_o,
+    input logic                             cpl_rsp_ready_i,
+
+    input logic               aw_valid_o,
+    input logic               aw_ready_i,
+    input logic [IdWidth-1:0] aw_id_o,
+    input logic [ev_pkg::HostAddrWidth-1:0] aw_addr_o,
+    input logic               w_valid_o,
+    input logic               w_ready_i,
+    input logic               b_valid_i,
+    input logic               b_ready_o,
+    input logic [IdWidth-1:0] b_id_i
+);
+
+  localparam int unsigned Ids = 1 << IdWidth;
+  localparam int unsigned LineShift = $clog2(ev_pkg::AxiBeatBytes);
+
+  // The stop is acknowledged by the first idle cycle after it, which is when ev_seq
+  // leaves its drain and ends the job
+  logic           stopped_q;
+  logic           acked_q;
+  logic           ack;
+  logic     [2:0] aw_budget_q;
+  logic     [2:0] w_budget_q;
+  logic [Ids-1:0] ids_out_q;
+  logic           record_take;
+  logic           aw_fire;
+  logic           w_fire;
+  logic           b_fire;
+
+  assign ack = stopped_q && !acked_q && !job_stop_i && !job_start_i && idle_o;
+  assign record_take = cpl_req_valid_i && cpl_req_ready_o;
+  assign aw_fire = aw_valid_o && aw_ready_i;
+  assign w_fire = w_valid_o && w_ready_i;
+  assign b_fire = b_valid_i && b_ready_o;
+
+  // Completion records written after the acknowledgement, one line and one beat each
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stopped_q <= 1'b0;
+      acked_q <= 1'b0;
+      aw_budget_q <= '0;
+      w_budget_q <= '0;
+      ids_out_q <= '0;
+    end else begin
+      if (job_start_i) begin
+        stopped_q <= 1'b0;
+        acked_q <= 1'b0;
+      end else begin
+        if (job_stop_i) stopped_q <= 1'b1;
+        if (ack) acked_q <= 1'b1;
+      end
+      if (!(acked_q || ack)) begin
+        aw_budget_q <= '0;
+        w_budget_q <= '0;
+      end else begin
+        aw_budget_q <= aw_budget_q + 3'(record_take) - 3'(aw_fire && aw_budget_q != '0);
+        w_budget_q <= w_budget_q + 3'(record_take) - 3'(w_fire && w_budget_q != '0);
+      end
+      for (int unsigned id = 0; id < Ids; id++) begin
+        if (aw_fire && 32'(aw_id_o) == id) ids_out_q[id] <= 1'b1;
+        else if (b_fire && 32'(b_id_i) == id) ids_out_q[id] <= 1'b0;
+      end
+    end
+  end
+
+  // Completion record from its handshake until its answer: the first AW to its line
+  // and the B of that AW
+  logic                                     record_open_q;
+  logic [ev_pkg::HostAddrWidth-1:LineShift] record_line_q;
+  logic                                     record_aw_q;
+  logic [IdWidth-1:0]                       record_id_q;
+  logic                                     record_b_q;
+  logic                                     record_aw;
+
+  assign record_aw = record_open_q && !record_aw_q && aw_fire &&
+      aw_addr_o[ev_pkg::HostAddrWidth-1:LineShift] == record_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_open_q <= 1'b0;
+      record_line_q <= '0;
+      record_aw_q <= 1'b0;
+      record_id_q <= '0;
+      record_b_q <= 1'b0;
+    end else if (record_take) begin
+      record_open_q <= 1'b1;
+      record_line_q <= cpl_addr_i[ev_pkg::HostAddrWidth-1:LineShift];
+      record_aw_q <= 1'b0;
+      record_b_q <= 1'b0;
+    end else begin
+      if (cpl_rsp_valid_o && cpl_rsp_ready_i) record_open_q <= 1'b0;
+      if (record_aw) begin
+        record_aw_q <= 1'b1;
+        record_id_q <= aw_id_o;
+      end
+      if (record_aw_q && b_fire && b_id_i == record_id_q) record_b_q <= 1'b1;
+    end
+  end
+
+  // Neighbours: ev_seq sends no write command from its stop until the next job, ev_csr
+  // places records on 16-byte boundaries, and the memory answers each write once
+  logic commands_before_stop;
+  logic record_aligned;
+  logic b_expected;
+
+  assign commands_before_stop = !(write_valid_i && (job_stop_i || stopped_q));
+  assign record_aligned = !cpl_req_valid_i || cpl_addr_i[3:0] == '0;
+  assign b_expected = !b_valid_i || ids_out_q[b_id_i];
+
+  // After the acknowledgement every AW and W belongs to a completion record
+  logic no_aw_after_ack;
+  logic no_w_after_ack;
+
+  assign no_aw_after_ack = !(acked_q && aw_valid_o && aw_budget_q == '0);
+  assign no_w_after_ack = !(acked_q && w_valid_o && w_budget_q == '0);
+
+  // A completion answer belongs to a record that is open and whose write has been answered
+  logic record_answered;
+
+  assign record_answered = !cpl_rsp_valid_o || (record_open_q && record_b_q);
+
+  // verilog_format: off
+`ifdef FORMAL
+  logic [1:0] formal_cycle = '0;
+  always_ff @(posedge clk_i) if (formal_cycle != '1) formal_cycle <= formal_cycle + 1'b1;
+  always_comb begin
+    if (formal_cycle < 2'd2) assume (!rst_ni);
+    else assume (rst_ni);
+  end
+
+  // Writes in flight at the stop, for the cover
+  logic formal_busy_stop_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) formal_busy_stop_q <= 1'b0;
+    else if (job_start_i) formal_busy_stop_q <= 1'b0;
+    else if (job_stop_i && |ids_out_q) formal_busy_stop_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      commands_before_stop_m : assume (commands_before_stop);
+      record_aligned_m : assume (record_aligned);
+      b_expected_m : assume (b_expected);
+
+      no_aw_after_ack_a : assert (no_aw_after_ack);
+      no_w_after_ack_a : assert (no_w_after_ack);
+      record_answered_a : assert (record_answered);
+
+      ack_after_writes_c : cover (ack && formal_busy_stop_q);
+      record_after_ack_c : cover (acked_q && aw_fire);
+      record_answer_c : cover (cpl_rsp_valid_o && cpl_rsp_ready_i && acked_q);
+    end
+  end
+`else
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  commands_before_stop_a : assert property (commands_before_stop);
+  record_aligned_a : assert property (record_aligned);
+  b_expected_a : assert property (b_expected);
+
+  no_aw_after_ack_a : assert property (no_aw_after_ack);
+  no_w_after_ack_a : assert property (no_w_after_ack);
+  record_answered_a : assert property (record_answered);
+`endif
+  // verilog_format: on
+
+endmodule

@@ -1,0 +1,35 @@
+# No write of a job after ev_wdma has acknowledged its stop, layout build, inputs free
+[tasks]
+prove
+bmc
+cover
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 20
+cover: mode cover
+cover: depth 20
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+cover: smtbmc bitwuzla
+
+[script]
+read_slang --ignore-assertions -DSYNTHESIS -DEV_TB_CFG_LAYOUT -Irtl/pkg -Idv/unit/rdma \
+  rtl/pkg/ev_pkg.sv rtl/common/ev_fifo.sv rtl/common/ev_id_ctx.sv rtl/wdma/ev_wdma_pkg.sv \
+  rtl/wdma/ev_wdma_front.sv rtl/wdma/ev_wdma_addr.sv rtl/wdma/ev_wdma_issue.sv rtl/wdma/ev_wdma.sv \
+  dv/unit/rdma/ev_dma_tb_pkg.sv dv/unit/wdma/ev_wdma_lint.sv --top ev_wdma_lint
+read_slang -DFORMAL -DSYNTHESIS -DEV_TB_CFG_LAYOUT -Irtl/pkg -Idv/unit/rdma \
+  rtl/pkg/ev_pkg.sv dv/unit/rdma/ev_dma_tb_pkg.sv dv/formal/wdma/ev_wdma_props.sv \
+  dv/formal/wdma/ev_wdma_formal.sv --top ev_wdma_formal
+prep -top ev_wdma_formal
+
+[files]
+rtl/pkg rtl/pkg
+rtl/common rtl/common
+rtl/wdma rtl/wdma
+dv/unit/rdma/ev_dma_tb_pkg.sv dv/unit/rdma/ev_dma_tb_pkg.sv
+dv/unit/wdma/ev_wdma_lint.sv dv/unit/wdma/ev_wdma_lint.sv
+dv/formal/wdma dv/formal/wdma
