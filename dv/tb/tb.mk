@@ -67,14 +67,14 @@ TB_PERF_TESTS = recover_perf
 TB_PERF_THREADS ?= 1
 TB_PERF_BIN = $(TB_DIR)/$(if $(filter 1,$(TB_PERF_THREADS)),top,perf)/tb_top
 TB_TOP_SRC = -f $(TB_TOP_FILELIST) $(TB_MODEL_SRC) $(TB_IF_SRC) dv/tb/ev_tb_pkg.sv $(TB_SWEEP_PKG) \
-	dv/tb/tb_top.sv
+	dv/tb/tb_top.sv $(FORMAL_BIND)
 
 $(TB_DIR)/top/tb_top: TB_THREADS = 1
 $(TB_DIR)/perf/tb_top: TB_THREADS = $(TB_PERF_THREADS)
 # Verilator makes as many files as the first -j says, so the group count is given here
 $(TB_DIR)/top/tb_top $(TB_DIR)/perf/tb_top: SIM_GROUPS = --output-groups $(TB_BUILD_JOBS)
 $(TB_DIR)/top/tb_top $(TB_DIR)/perf/tb_top: $(TB_PKG_SRC) $(TB_IF_SRC) $(TB_SWEEP_PKG) dv/tb/tb_top.sv \
-		$(TB_RTL_SRC)
+		$(TB_RTL_SRC) $(FORMAL_BIND)
 	@test -f $(TB_TOP_FILELIST) || { echo "tb: $(TB_TOP_FILELIST) is missing, ev_top cannot be built"; exit 1; }
 	@mkdir -p $(@D)
 	$(VERILATOR_SIM) $(TB_FLAGS) --threads $(TB_THREADS) --build-jobs $(TB_BUILD_JOBS) \

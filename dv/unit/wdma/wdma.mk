@@ -3,7 +3,7 @@
 WDMA_RTL = $(filter-out +%,$(shell cat rtl/wdma/ev_wdma.f))
 WDMA_TB_SRC = dv/unit/rdma/ev_dma_tb_pkg.sv dv/tb/ev_tb_ctrl_if.sv dv/tb/ev_axi_if.sv \
 	dv/unit/wdma/ev_wdma_unit_if.sv dv/unit/wdma/ev_wdma_tb_env_pkg.sv dv/unit/wdma/tb_ev_wdma.sv
-WDMA_DEPS = rtl/wdma/ev_wdma.f $(WDMA_RTL) $(WDMA_TB_SRC) $(wildcard dv/unit/wdma/*.svh) \
+WDMA_DEPS = rtl/wdma/ev_wdma.f $(WDMA_RTL) $(WDMA_TB_SRC) $(FORMAL_BIND_WDMA) $(wildcard dv/unit/wdma/*.svh) \
 	dv/unit/rdma/ev_dma_job.svh dv/tb/ev_axi_mem.svh dv/tb/ev_tb_log.svh rtl/pkg/ev_typedef.svh
 WDMA_BUILDS = m16 m8 layout runs runs64
 WDMA_TESTS = rows sources pages errors stop reset rate decode
@@ -25,7 +25,7 @@ wdma-unit: $(WDMA_RUNS)
 $(BUILD)/unit-wdma-%/tb_ev_wdma: $(WDMA_DEPS)
 	@mkdir -p $(BUILD)/unit-wdma-$*
 	$(VERILATOR_SIM) $(DMA_DEFINE_$*) --top-module tb_ev_wdma -Irtl/pkg -Idv/tb -Idv/unit/rdma -Idv/unit/wdma \
-		--Mdir $(BUILD)/unit-wdma-$*/obj -o $(abspath $@) $(WDMA_RTL) $(WDMA_TB_SRC) \
+		--Mdir $(BUILD)/unit-wdma-$*/obj -o $(abspath $@) $(WDMA_RTL) $(WDMA_TB_SRC) $(FORMAL_BIND_WDMA) \
 		> $(BUILD)/unit-wdma-$*/build.log 2>&1 || { tail -40 $(BUILD)/unit-wdma-$*/build.log; exit 1; }
 
 # Each run must print its own PASS line, and a crash, a time-out or a missing line fails
