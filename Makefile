@@ -48,7 +48,7 @@ elab: $(ELAB_TARGETS)
 # long ones. The engine and sweep builds start first. Make starts a target whose
 # prerequisite was still building only after it has started every other job it can, so
 # the RECOVER target run still waits for the unit builds and lints to have started.
-ci: tb-test-recover_perf tb-test sweep-ci mutants lint test elab
+ci: tb-test-recover_perf tb-test sweep-ci mutants lint test elab formal
 
 clean:
 	rm -rf $(BUILD)
