@@ -7,6 +7,8 @@ bind ev_wdma ev_wdma_props u_stop_props (
     .job_stop_i     (job_stop_i),
     .idle_o         (idle_o),
     .write_valid_i  (write_valid_i),
+    .write_ready_o  (write_ready_o),
+    .write_status_i (write_i.kind == ev_pkg::WriteStatus),
     .cpl_req_valid_i(cpl_req_valid_i),
     .cpl_req_ready_o(cpl_req_ready_o),
     .cpl_addr_i     (cpl_req_i.addr),

@@ -101,6 +101,8 @@ module ev_wdma_formal
       .job_stop_i     (job_stop_i),
       .idle_o         (idle),
       .write_valid_i  (write_valid_i),
+      .write_ready_o  (write_ready),
+      .write_status_i (write_i.kind == ev_pkg::WriteStatus),
       .cpl_req_valid_i(cpl_req_valid_i),
       .cpl_req_ready_o(cpl_req_ready),
       .cpl_addr_i     (cpl_req_i.addr),

@@ -11,6 +11,8 @@ module ev_wdma_props #(
     input logic job_stop_i,
     input logic idle_o,
     input logic write_valid_i,
+    input logic write_ready_o,
+    input logic write_status_i,
 
     input logic                             cpl_req_valid_i,
     input logic                             cpl_req_ready_o,
@@ -33,7 +35,8 @@ module ev_wdma_props #(
   localparam int unsigned LineShift = $clog2(ev_pkg::AxiBeatBytes);
 
   // The stop is acknowledged by the first idle cycle after it, which is when ev_seq
-  // leaves its drain and ends the job
+  // leaves its drain and ends the job. A status-array command after the stop ends the
+  // stopped job's watch, since its writes are allowed.
   logic           stopped_q;
   logic           acked_q;
   logic           ack;
@@ -45,7 +48,10 @@ module ev_wdma_props #(
   logic           w_fire;
   logic           b_fire;
 
-  assign ack = stopped_q && !acked_q && !job_stop_i && !job_start_i && idle_o;
+  logic status_take;
+
+  assign status_take = stopped_q && write_valid_i && write_ready_o && write_status_i;
+  assign ack = stopped_q && !acked_q && !job_stop_i && !job_start_i && !status_take && idle_o;
   assign record_take = cpl_req_valid_i && cpl_req_ready_o;
   assign aw_fire = aw_valid_o && aw_ready_i;
   assign w_fire = w_valid_o && w_ready_i;
@@ -60,7 +66,7 @@ module ev_wdma_props #(
       w_budget_q <= '0;
       ids_out_q <= '0;
     end else begin
-      if (job_start_i) begin
+      if (job_start_i || status_take) begin
         stopped_q <= 1'b0;
         acked_q <= 1'b0;
       end else begin
@@ -115,13 +121,14 @@ module ev_wdma_props #(
     end
   end
 
-  // Neighbours: ev_seq sends no write command from its stop until the next job, ev_csr
+  // Neighbours: after its stop ev_seq sends only a status-array command until the next
+  // job, ev_csr
   // places records on 16-byte boundaries, and the memory answers each write once
   logic commands_before_stop;
   logic record_aligned;
   logic b_expected;
 
-  assign commands_before_stop = !(write_valid_i && (job_stop_i || stopped_q));
+  assign commands_before_stop = !(write_valid_i && stopped_q && !write_status_i);
   assign record_aligned = !cpl_req_valid_i || cpl_addr_i[3:0] == '0;
   assign b_expected = !b_valid_i || ids_out_q[b_id_i];
 
