@@ -907,10 +907,13 @@ module ev_ring_harness
   assign formal_job_state = u_csr.u_sched.job_state_q;
   assign formal_active = u_csr.u_sched.active_q;
   queue_set_t formal_entry_known;
+  queue_set_t formal_enable_known;
   for (genvar queue = 0; queue < NumActive; queue++) begin : g_formal_queue
     logic entry_valid;
     assign formal_aborting[queue] = u_csr.g_queue[queue].u_queue.aborting_q;
     assign entry_valid = u_csr.g_queue[queue].u_queue.entry_valid_q;
+    assign formal_enable_known[queue] = !u_csr.g_queue[queue].u_queue.enable_q ||
+        !surely_off_q[queue];
     assign formal_entry_known[queue] = !entry_valid || u_csr.entry_error[queue] ||
         (buf_state_q[queue] != BufEmpty && !buf_error_q[queue] &&
          buf_tag_q[queue] == u_csr.entry[queue].tag &&
@@ -977,6 +980,7 @@ module ev_ring_harness
       lemma_abort_offer_owner : assert (formal_offer_owner);
       lemma_abort_run : assert (formal_run_abort);
       lemma_entry_known : assert (&formal_entry_known);
+      lemma_enable_known : assert (&formal_enable_known);
 
       cover_first_record : cover (cpl_start);
       cover_aborted_record : cover (record_aborted_o);
