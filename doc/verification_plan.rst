@@ -898,6 +898,178 @@ not that its result was checked. The lines that were never reached move with eve
 change of the RTL, so they are not kept here. ``report.txt`` lists them, and the
 unit designers read them against their code.
 
+Formal proofs
+-------------
+
+The SymbiYosys proofs take one unit at its ports, with every input free except for
+what its neighbours promise, which is written as an assumption. Each property is
+written twice, as an immediate assertion that SymbiYosys proves and as a concurrent
+assertion of the same expression that Verilator runs. The checkers of ev_seq_route and
+ev_wdma are bound into those units in every simulation build that contains them (the
+top level and the ev_seq and ev_wdma unit testbenches), so they run in ``make test``.
+There the neighbours' promises are assertions as well, which check that the real
+neighbours keep them.
+
+``make formal`` runs every task below and is part of ``make ci``. A task passes only
+when SymbiYosys reports PASS within the task's wall-clock limit. A failed, unknown or
+timed-out task fails the target. Depths count clock cycles from the start of reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 30 22
+
+   * - Target
+     - Unit and size
+     - Tasks (engine, depth)
+     - Limit per task
+   * - ``formal-bank-map``
+     - Bank function of ``ev_pkg``, every lane count and m
+     - One proof per build
+     - none
+   * - ``formal-ring``
+     - ev_csr with models of the host, ev_rdma, ev_seq and ev_wdma
+     - 20 ``pdr_q2_r2`` proofs (abc pdr, unbounded), ``bmc_q2_r2`` (smtbmc bitwuzla, 32),
+       ``bmc_q2_r4`` (40), ``bmc_q3_r2`` (24), ``cover_q2_r2`` (46), ``cover_q2_r4`` (36)
+     - 900 s
+   * - ``formal-route``
+     - ev_seq_route, three owners offering at once, 4-bit payloads
+     - ``prove`` (abc pdr, unbounded), ``cover`` (smtbmc, 12)
+     - 300 s
+   * - ``formal-wdma``
+     - ev_wdma of the layout build, every input free
+     - ``bmc`` (abc bmc3, 20), ``cover`` (smtbmc, 20)
+     - 900 s
+
+The ring proofs are described with their harness in ``dv/formal/ring/README.rst``.
+``abort_owner`` and ``dispatch_entry`` keep a few lemmas on ev_csr's own state beside
+them (the scheduler's job state against the harness's outstanding job, and the queue's
+abort flag, enable and buffered descriptor against the harness's view), because abc pdr
+did not close either property alone once the next job could run beside the previous
+record. ``dispatch_enabled`` and ``fetch_enabled`` keep the enable lemma.
+
+Pass and buffer ports
+~~~~~~~~~~~~~~~~~~~~~
+
+ev_seq, ev_loc and ev_kes share ev_xform's pass port through ev_seq_route, and the
+store behind ev_xform's buffer port is the parity buffer, ev_loc's store or ev_kes's
+store. The checker follows the pass that the port took, from its handshake until
+``pass_done_valid_i``, with its owner and buffer field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Statement
+   * - ``pass_single``
+     - At most one owner sees ``pass_ready`` in a cycle.
+   * - ``pass_match``, ``pass_payload``
+     - The port takes a pass exactly when one owner's handshake happens, and it carries
+       that owner's pass.
+   * - ``done_owner``
+     - ``pass_done_valid`` goes to the owner whose pass was taken and to no other.
+   * - ``flight_match``
+     - ``in_flight_o`` is high exactly while a taken pass has not ended.
+   * - ``store_select``, ``store_data``
+     - While a pass runs, ev_xform's buffer requests go to the store that its buffer
+       field named at the handshake and to no other, the response comes from that store,
+       and the parity buffer sees otherwise only ev_seq's coefficient reads.
+
+The assumptions are that the owner and the buffer fields are legal, that ev_xform takes
+one pass at a time and ends only a pass it took, and that ev_seq reads coefficients
+only outside a pass on the parity buffer. Because the checker's pass record is set
+once per handshake, a grant that moved while a pass runs fails ``done_owner`` or
+``store_select``.
+
+Stop and completion records in ev_wdma
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+ev_seq stops a job with ``job_stop_i`` and ends it once ``idle_o`` is high, which is
+the acknowledgement that ev_wdma gives. The checker takes the first idle cycle after a
+stop as that acknowledgement and follows the completion records that ev_wdma takes
+after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Statement
+   * - ``no_aw_after_ack``, ``no_w_after_ack``
+     - From the acknowledgement until the next ``job_start_i``, every AW and every W
+       beat belongs to a completion record taken in that time, one of each per record.
+   * - ``record_answered``
+     - ``cpl_rsp_valid_o`` is high only for a record that was taken and not yet answered,
+       after the first AW to the record's line and the B of that AW.
+
+The assumptions are that ev_seq sends no write command from its stop until the next
+job, that records are 16-byte aligned and that every B answers an AW that is
+outstanding. In the proof, data lies below 2^62 and records above 2^63, so that an AW
+to the record's line is the record's. In simulation a data write to an open record's
+line would be a fault of the test.
+
+Doorbell to completion
+~~~~~~~~~~~~~~~~~~~~~~
+
+The ring proofs already show, at ev_csr's ports, that every dispatched job gets
+exactly one record, that no record appears without a job or a fetch error, and that
+the record goes to the right slot. They take three things from their neighbour models:
+ev_rdma answers each descriptor fetch once with its queue and slot, ev_seq ends each job
+it took once, and ev_wdma writes each record and answers it once. The last of these is
+``record_answered`` above. The first two are left to the unit and top-level testbenches,
+whose scoreboards count fetches, jobs and records. ``record_answered`` does not check
+the data of the record's W beat, and it says nothing about a record that is never
+answered, which a bounded proof cannot show.
+
+Results
+~~~~~~~
+
+Measured on the shared 8-core machine at a load average of 43 to 53, so the wall-clock
+times are several times those of an idle machine. The ring results are in the ring
+proofs' own document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 14 42
+
+   * - Task
+     - Engine
+     - Bound
+     - Result (wall clock)
+   * - ``formal-route-prove``
+     - abc pdr
+     - none
+     - Every property passes (13 s)
+   * - ``formal-route-cover``
+     - smtbmc bitwuzla
+     - 12 cycles
+     - All three owners offering as the port takes a pass (cycle 2), a locator pass with
+       the other two offering (3) and an ev_kes pass ending while ev_loc offers (3), 13 s
+   * - ``formal-wdma-bmc``
+     - abc bmc3
+     - 20 cycles
+     - Every property passes (209 s)
+   * - ``formal-wdma-cover``
+     - smtbmc bitwuzla
+     - 20 cycles
+     - A record's AW after the acknowledgement (cycle 7) and an acknowledgement of a stop
+       with writes outstanding (9); the answer of a record taken after the
+       acknowledgement was not reached in the 17 minutes the run was watched
+
+abc pdr did not decide the ev_wdma properties in 20 minutes (frame 11), so they are
+bounded. A first run of ``record_answered`` failed at 16 cycles because a data write
+went to the open record's line, which led to the address split above.
+
+Abort in the cycle of a fetch grant
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ev_csr unit test ``abort_grant`` holds queue 3's request in the fetch register while
+queue 4 waits for its grant, and frees the register at 16 offsets from the start of
+queue 4's abort write, with host stalls off for that write. One offset lands the abort
+in the grant cycle, which the testbench counts, and the test fails if none does. A
+fault that leaves the discard flag clear in that cycle passes the other twelve ev_csr
+unit tests and is caught by this one.
+
 Checks of the testbench
 -----------------------
 
