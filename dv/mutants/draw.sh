@@ -37,7 +37,7 @@ random_source() {
 }
 
 [ -f "$table" ] || printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\n' >"$table"
-next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+next_id=$(($(awk -F"\t" 'NR > 1 && $1 > max {max = $1} END {print max + 0}' "$table") + 1))
 per_unit=$(((count + $# - 1) / $#))
 pool=$(mktemp)
 trap 'rm -f "$pool"' EXIT
@@ -81,6 +81,6 @@ for spec in "$@"; do
         next_id=$((next_id + 1))
         want=$((want - 1))
       done
-    next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+    next_id=$(($(awk -F"\t" 'NR > 1 && $1 > max {max = $1} END {print max + 0}' "$table") + 1))
   done
 done
