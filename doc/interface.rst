@@ -681,8 +681,9 @@ failing column could not be explained. The columns are taken in order. A column 
 is not a codeword is first tested with the suspects found so far as erasures, and is
 solved for new suspects only when they do not explain it. With at most min(T, 256) / 2
 bad shards the suspects are exactly the bad shards. Beyond that they are those of the
-reference model, except where a solve would take the suspects past T. The engine
-counts that column as unlocated, while the model adds the new suspects.
+reference model. There are never more than T suspects, because a larger set cannot
+be used as erasures: a solve whose roots would take the suspects past T adds none of
+them, and its column counts as unlocated.
 
 RECOVER rebuilds up to T erased shards exactly. REPAIR corrects e errors and f
 erasures whenever 2e + f <= T. Beyond that bound it either corrects the stripe or

@@ -29,6 +29,7 @@ class ev_verify_result;
   int failing_columns;
   int explained_columns;
   int unlocated_columns;
+  int refused_columns;
   int solves;
   longint unsigned solve_butterflies;
 endclass
@@ -181,6 +182,7 @@ class ev_repair;
     result.failing_columns = 0;
     result.explained_columns = 0;
     result.unlocated_columns = 0;
+    result.refused_columns = 0;
     result.solves = 0;
     result.solve_butterflies = 0;
     code.set_erasures(suspect);
@@ -213,15 +215,21 @@ class ev_repair;
       result.solves++;
       result.solve_butterflies += solved.butterflies;
       if (solved.status == EV_SOLVE_OK) begin
-        foreach (solved.positions[i]) begin
-          if (!suspect[solved.positions[i]]) begin
-            suspect[solved.positions[i]] = 1;
-            fresh++;
-          end
-        end
+        foreach (solved.positions[i]) fresh += !suspect[solved.positions[i]];
       end
-      if (fresh == 0) result.unlocated_columns++;
-      else stale = 1;
+
+      // More than T suspects could not be read as erasures, so roots that would
+      // take them past T are dropped and the column stays unlocated
+      if (count_of(suspect) + fresh > code.t) begin
+        result.refused_columns++;
+        fresh = 0;
+      end
+      if (fresh == 0) begin
+        result.unlocated_columns++;
+      end else begin
+        foreach (solved.positions[i]) suspect[solved.positions[i]] = 1;
+        stale = 1;
+      end
     end
 
     result.suspect = suspect;

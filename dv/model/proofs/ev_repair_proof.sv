@@ -509,6 +509,45 @@ module ev_repair_proof;
     $display("ev_repair_proof verify: (1024, 512) nested syndrome, 128 and 100 bad shards located");
   endtask
 
+  // (64, 48), T = 16, positions in code order: 8 bad at column 0, 1 at column 1,
+  // 8 new at column 2, whose roots would make 17 suspects and are dropped, and 1
+  // new at column 3. Then 8, 1 and a column with one suspect and 7 new shards,
+  // whose roots bring the suspects to exactly 16 and are kept.
+  task automatic prove_verify_past_t();
+    ev_gf gf = new(16);
+    ev_fft fft = new(gf);
+    ev_code code = new(fft, 64, 48);
+    ev_repair repair = new(code);
+    ev_stripe_t shards = random_stripe(code, 4);
+    ev_verify_result result;
+    bit expected[] = new[64];
+
+    for (int i = 0; i < 18; i++) begin
+      int column = (i < 8) ? 0 : (i == 8) ? 1 : (i < 17) ? 2 : 3;
+      shards[i][column] ^= random_nonzero(gf);
+      expected[i] = column != 2;
+    end
+    result = repair.verify(shards);
+    check(result.suspect == expected && result.solves == 4 && result.unlocated_columns == 1 &&
+          result.refused_columns == 1, $sformatf(
+          "(64, 48) past T: suspects %s, %0d solves, %0d unlocated", set_text(result.suspect),
+          result.solves, result.unlocated_columns));
+
+    shards = random_stripe(code, 4);
+    foreach (expected[i]) expected[i] = 0;
+    for (int i = 0; i < 16; i++) begin
+      shards[i][(i < 8) ? 0 : (i == 8) ? 1 : 2] ^= random_nonzero(gf);
+      expected[i] = 1;
+    end
+    shards[5][2] ^= random_nonzero(gf);
+    shards[50][3] ^= random_nonzero(gf);
+    result = repair.verify(shards);
+    check(result.suspect == expected && result.solves == 3 && result.unlocated_columns == 0,
+          $sformatf("(64, 48) exactly T: suspects %s, %0d solves, %0d unlocated",
+                    set_text(result.suspect), result.solves, result.unlocated_columns));
+    $display("ev_repair_proof verify: (64, 48) roots past T dropped, up to exactly T kept");
+  endtask
+
   //--------------------------------------------------------------------------
   // Butterflies of a REPAIR solve at T = 256
   //--------------------------------------------------------------------------
@@ -579,6 +618,7 @@ module ev_repair_proof;
         prove_verify_random(8, 48, 32, 6, 100);
         prove_verify_random(16, 128, 96, 8, 30);
         prove_verify_nested();
+        prove_verify_past_t();
       end
       "count": report_solve_count();
       default: $fatal(1, "ev_repair_proof: unknown section %s", section);
