@@ -44,6 +44,7 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
   ev_test_repair_stop repair_stop;
   ev_test_verify_random verify_random;
   ev_test_verify_stop verify_stop;
+  ev_test_verify_past_t verify_past_t;
   case (test_name)
     "encode_perf": begin
       encode_perf = new(env);
@@ -216,6 +217,10 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
     "verify_stop": begin
       verify_stop = new(env);
       return verify_stop;
+    end
+    "verify_past_t": begin
+      verify_past_t = new(env);
+      return verify_past_t;
     end
     default: return null;
   endcase

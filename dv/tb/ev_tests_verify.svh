@@ -144,6 +144,62 @@ virtual class ev_verify_test extends ev_decode_test;
     end
   endfunction
 
+  // A stripe built to a known outcome: the suspects, the solves and UNLOCATED.
+  // The model must agree, or the stimulus missed its case.
+  function void expect_outcome(ev_job job, int unsigned suspects[$], int unsigned solves,
+                               bit unlocated);
+    bit is_suspect[int unsigned];
+    int unsigned model_wrong = 0;
+    int unsigned wrong = 0;
+    if (!built) return;
+    foreach (suspects[i]) is_suspect[suspects[i]] = 1;
+    if (job.prediction.status != ev_pkg::CplMismatch || job.prediction.bad_count != suspects.size() ||
+        job.prediction.solves != solves || job.prediction.unlocated != unlocated) begin
+      model_wrong++;
+    end
+    for (int unsigned i = 0; i < job.n; i++) begin
+      if (job.prediction.status_bytes[i] != (is_suspect.exists(i) ? ev_pkg::ShardLocated :
+                                             ev_pkg::ShardOk)) begin
+        model_wrong++;
+      end
+    end
+    if (model_wrong != 0) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s: the model gives %0d suspects, %0d solves, UNLOCATED %0d, the stripe was built for %0d, %0d, %0d",
+                       job.name,
+                       job.prediction.bad_count,
+                       job.prediction.solves,
+                       job.prediction.unlocated,
+                       suspects.size(),
+                       solves,
+                       unlocated
+                       ));
+    end
+    if (!job.done) return;
+    if (job.seen_status != ev_pkg::CplMismatch || job.record.bad_count != suspects.size() ||
+        job.record.solves != solves || job.record.flags[RecordUnlocatedBit] != unlocated) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s: %s, %0d suspects, %0d solves, UNLOCATED %0d, the stripe was built for MISMATCH, %0d, %0d, %0d",
+                       job.name,
+                       job.seen_status.name(),
+                       job.record.bad_count,
+                       job.record.solves,
+                       job.record.flags[RecordUnlocatedBit],
+                       suspects.size(),
+                       solves,
+                       unlocated
+                       ));
+    end
+    for (int unsigned i = 0; i < job.n; i++) begin
+      byte unsigned code = mem.read_byte(job.status_addr + i);
+      byte unsigned wanted = is_suspect.exists(i) ? ev_pkg::ShardLocated : ev_pkg::ShardOk;
+      if (code != wanted && wrong++ < 4) begin
+        ev_tb_log::error(name, $sformatf(
+                         "%s status byte %0d is %0d, expected %0d", job.name, i, code, wanted));
+      end
+    end
+  endfunction
+
   // Sets the erased bit of list entries and leaves the shards' data as it is
   function void mark_erased(ev_job job, int unsigned indices[$]);
     foreach (indices[i]) job.erased[indices[i]] = 1;
@@ -441,6 +497,80 @@ class ev_test_verify_random extends ev_verify_test;
     end
     host.wait_done(budget);
     foreach (planted_jobs[i]) expect_suspects(planted_jobs[i], planted[i]);
+    check_no_shard_writes();
+  endtask
+endclass
+
+// Solves whose roots would take the suspects past T. Each stripe is built so
+// that every column is located exactly (at most T/2 bad shards in it) and the
+// suspects grow in a known order: a refused column adds nothing and sets
+// UNLOCATED, and a later column is still located.
+class ev_test_verify_past_t extends ev_verify_test;
+  function new(ev_env env);
+    super.new(env, "verify_past_t");
+    budget = 4_000_000;
+  endfunction
+
+  // Takes count shards of the pool, in order, into picked and corrupts them at
+  // the column
+  function void take(ev_job job, ref int unsigned pool[$], input int unsigned count,
+                     input int unsigned column, ref int unsigned picked[$]);
+    picked.delete();
+    repeat (count) picked.push_back(pool.pop_front());
+    foreach (picked[i]) corrupt_symbol(job, picked[i], column);
+  endfunction
+
+  virtual task body();
+    ev_job refused;
+    ev_job on_t;
+    ev_job tiles;
+    int unsigned tile = model.half_symbols >> ev_job_model::lg_ceil(24);
+    int unsigned pool[$];
+    int unsigned shards[4][$];
+    int unsigned on_t_shards[4][$];
+    int unsigned tile_shards[4][$];
+    int unsigned expected[$];
+    start_host();
+
+    // (64, 48), T = 16: 8 shards at column 3, one at column 7, 8 new ones at
+    // column 9 (9 + 8 > 16, refused), then one new shard at column 12
+    refused = stripe_job("refused", ev_pkg::OpVerify, 64, 4, 64);
+    pick(0, 63, 64, pool);
+    take(refused, pool, 8, 3, shards[0]);
+    take(refused, pool, 1, 7, shards[1]);
+    take(refused, pool, 8, 9, shards[2]);
+    take(refused, pool, 1, 12, shards[3]);
+    submit(refused, 0);
+
+    // (64, 48), T = 16: 8 shards, one more, then a column with one suspect and
+    // 7 new shards, whose 8 roots bring the suspects to exactly 16, which is
+    // allowed. A last column with a new bad shard is explained by the 16.
+    on_t = stripe_job("exactly_t", ev_pkg::OpVerify, 64, 4, 64);
+    pick(0, 63, 64, pool);
+    take(on_t, pool, 8, 0, on_t_shards[0]);
+    take(on_t, pool, 1, 1, on_t_shards[1]);
+    take(on_t, pool, 7, 2, on_t_shards[2]);
+    corrupt_symbol(on_t, on_t_shards[0][5], 2);
+    take(on_t, pool, 1, 20, on_t_shards[3]);
+    submit(on_t, 1);
+
+    // (24, 16), T = 8, over three tiles: 4 shards in tile 0, one in tile 1,
+    // 4 new ones in tile 1 (refused), one new in tile 2
+    tiles = stripe_job("tiles", ev_pkg::OpVerify, 24, 3, model.symbol_bytes() * (2 * tile + 8));
+    pick(0, 23, 24, pool);
+    take(tiles, pool, 4, 5, tile_shards[0]);
+    take(tiles, pool, 1, tile + 7, tile_shards[1]);
+    take(tiles, pool, 4, tile + 9, tile_shards[2]);
+    take(tiles, pool, 1, 2 * tile + 1, tile_shards[3]);
+    submit(tiles, 2);
+    host.wait_done(budget);
+
+    expected = {shards[0], shards[1], shards[3]};
+    expect_outcome(refused, expected, 4, 1);
+    expected = {on_t_shards[0], on_t_shards[1], on_t_shards[2]};
+    expect_outcome(on_t, expected, 3, 0);
+    expected = {tile_shards[0], tile_shards[1], tile_shards[3]};
+    expect_outcome(tiles, expected, 4, 1);
     check_no_shard_writes();
   endtask
 endclass
