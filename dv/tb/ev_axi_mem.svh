@@ -357,13 +357,16 @@ class ev_axi_mem;
     return ev_pkg::AxiRespOkay;
   endfunction
 
-  // A check of the checker can announce the faults it provokes
+  // A check of the checker can announce the faults it provokes, and reads
+  // back what was caught
   int unsigned expected_faults;
+  string caught_faults[$];
 
   protected function void protocol_error(string message);
     protocol_errors++;
     if (expected_faults != 0) begin
       expected_faults--;
+      caught_faults.push_back(message);
       ev_tb_log::info(name, {"expected fault caught: ", message});
       return;
     end

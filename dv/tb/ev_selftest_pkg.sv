@@ -15,6 +15,11 @@ package ev_selftest_pkg;
     longint unsigned first_beat_cycle;
     int unsigned beats_seen;
     logic [1:0] expect_resp;
+
+    // WLAST per beat when it is not on the last one, and W held until the AW is taken
+    bit last[$];
+    bit wait_aw;
+    bit aw_done;
   endclass
 
   class ev_axi_manager_stub;
@@ -118,6 +123,24 @@ package ev_selftest_pkg;
       w_queue.push_back(command);
     endfunction
 
+    // A faulty write: an AW of aw_beats, then w_beats of W with WLAST on beat
+    // last_beat only (none when negative). The memory is not shadowed.
+    function void write_fault(int unsigned id, longint unsigned addr, int unsigned aw_beats,
+                              int unsigned w_beats, int last_beat);
+      ev_axi_command command = new();
+      command.is_write = 1;
+      command.ax = make_ax(id, addr, aw_beats);
+      command.expect_resp = ev_pkg::AxiRespOkay;
+      command.wait_aw = 1;
+      for (int b = 0; b < w_beats; b++) begin
+        command.data.push_back('0);
+        command.strb.push_back('1);
+        command.last.push_back(b == last_beat);
+      end
+      aw_queue.push_back(command);
+      w_queue.push_back(command);
+    endfunction
+
     function void read(int unsigned id, longint unsigned addr, int unsigned beats,
                        logic [1:0] expect_resp = ev_pkg::AxiRespOkay);
       ev_axi_command command = new();
@@ -147,11 +170,12 @@ package ev_selftest_pkg;
       if (ar_queue.size() != 0) vif.req.ar = ar_queue[0].ax;
       vif.req.aw_valid = aw_queue.size() != 0 && (aw_held || writes_in_flight < 32);
       if (aw_queue.size() != 0) vif.req.aw = aw_queue[0].ax;
-      vif.req.w_valid = w_queue.size() != 0;
+      vif.req.w_valid = w_queue.size() != 0 && (w_queue[0].aw_done || !w_queue[0].wait_aw);
       if (w_queue.size() != 0) begin
         vif.req.w.data = w_queue[0].data[w_beat];
         vif.req.w.strb = w_queue[0].strb[w_beat];
-        vif.req.w.last = (w_beat == w_queue[0].data.size() - 1);
+        if (w_queue[0].last.size() != 0) vif.req.w.last = w_queue[0].last[w_beat];
+        else vif.req.w.last = (w_beat == w_queue[0].data.size() - 1);
       end
       vif.req.r_ready = $urandom_range(99, 0) < ready_percent;
       vif.req.b_ready = $urandom_range(99, 0) < ready_percent;
@@ -172,6 +196,7 @@ package ev_selftest_pkg;
       if (vif.req.aw_valid && vif.rsp.aw_ready) begin
         ev_axi_command command = aw_queue.pop_front();
         command.issue_cycle = now;
+        command.aw_done = 1;
         writes_open[command.ax.id].push_back(command);
         writes_in_flight++;
       end

@@ -20,7 +20,9 @@ endclass
 
 // Every write burst must land in exactly one buffer: one output shard of a job
 // (its strobed bytes inside that shard), one job's status array, or one
-// completion record. The byte values are the scoreboard's business.
+// completion record. The buffer must be the running job's, the live job whose
+// reads began last, because jobs never overlap: a queued job has not started,
+// and an earlier one has ended. The byte values are the scoreboard's business.
 class ev_write_check;
   string name = "write_check";
   int unsigned report_limit = 8;
@@ -86,10 +88,26 @@ class ev_write_check;
     if (violations <= report_limit) ev_tb_log::error(name, message);
   endfunction
 
-  // Live output shard of a live job that holds the byte, or null
+  // A job starts with its first read. Its started flag is no use here, because
+  // the scoreboard also sets it when a write burst to its outputs is accepted.
+  protected static function bit has_read(ev_job job);
+    return job.first_read_cycle != 0;
+  endfunction
+
+  // Of two candidate owners, the one whose reads began last; a job that has
+  // not started loses to one that has
+  protected static function bit started_later(ev_job job, ev_job than);
+    if (than == null) return 1;
+    if (!has_read(job)) return 0;
+    return !has_read(than) || job.first_read_cycle > than.first_read_cycle;
+  endfunction
+
+  // Output shard of a live job that holds the byte, or null. When the shards
+  // of several live jobs hold it, the latest started job owns it.
   protected function ev_job shard_at(longint unsigned addr, const ref ev_job live[$],
                                      output int unsigned shard);
     int unsigned owners[$];
+    ev_job owner;
     shard = 0;
     if (!line_owners.exists(addr >> 6)) return null;
     owners = line_owners[addr>>6];
@@ -98,13 +116,70 @@ class ev_write_check;
       int unsigned index = owners[k] % 65536;
       if (addr < job.shard_addr[index] || addr >= job.shard_addr[index] + job.shard_bytes) continue;
       foreach (live[j]) begin
-        if (live[j] == job) begin
+        if (live[j] == job && started_later(job, owner)) begin
+          owner = job;
           shard = index;
-          return job;
         end
       end
     end
-    return null;
+    return owner;
+  endfunction
+
+  // The running job: the live job whose reads began last
+  protected static function ev_job running_job(const ref ev_job live[$]);
+    ev_job running;
+    foreach (live[j]) if (has_read(live[j]) && started_later(live[j], running)) running = live[j];
+    return running;
+  endfunction
+
+  protected function int slot_of(ev_job job);
+    foreach (jobs[i]) if (jobs[i] == job) return i;
+    return -1;
+  endfunction
+
+  // Whether two jobs read a common line. A job whose inputs alias another's is
+  // marked started by the other's reads, so its start says nothing.
+  protected bit inputs_shared[longint unsigned];
+
+  protected function bit share_inputs(ev_job first, ev_job second);
+    longint unsigned key = (longint'(slot_of(first)) << 32) | longint'(slot_of(second));
+    bit shared = 0;
+    if (first.prediction == null || second.prediction == null) return 0;
+    if (!inputs_shared.exists(key)) begin
+      foreach (second.prediction.read_lines[line]) begin
+        if (first.prediction.read_lines.exists(line)) begin
+          shared = 1;
+          break;
+        end
+      end
+      inputs_shared[key] = shared;
+    end
+    return inputs_shared[key];
+  endfunction
+
+  // A write into a job other than the running one: one that has not started is
+  // queued behind it, one that started earlier has ended
+  protected function void check_running(ev_axi_burst burst, int unsigned length, ev_job owner,
+                                        string where, const ref ev_job live[$]);
+    ev_job running = running_job(live);
+    if (!has_read(owner)) begin
+      violation($sformatf(
+                "write burst at 0x%0h (%0d beats) into %s, a job queued behind %s",
+                burst.ax.addr,
+                length,
+                where,
+                (running == null) ? "no running job" : running.describe()
+                ));
+    end else if (running != owner && running.first_read_cycle > owner.first_read_cycle &&
+                 !share_inputs(owner, running)) begin
+      violation($sformatf(
+                "write burst at 0x%0h (%0d beats) into %s after %s started",
+                burst.ax.addr,
+                length,
+                where,
+                running.describe()
+                ));
+    end
   endfunction
 
   // Classifies the burst by its first strobed byte, then holds every other
@@ -154,9 +229,10 @@ class ev_write_check;
         where = $sformatf("shard %0d of %s", shard, owner.describe());
       end else begin
         foreach (live[j]) begin
-          if (kind == WriteStray && live[j].status_enabled() &&
-              first_addr >= live[j].status_addr && first_addr < live[j].status_addr + live[j].n) begin
+          if (live[j].status_enabled() && first_addr >= live[j].status_addr &&
+              first_addr < live[j].status_addr + live[j].n && started_later(live[j], owner)) begin
             kind  = WriteStatus;
+            owner = live[j];
             low   = live[j].status_addr;
             high  = low + live[j].n;
             where = $sformatf("the status array of %s", live[j].describe());
@@ -177,6 +253,8 @@ class ev_write_check;
                 ));
       return;
     end
+
+    if (kind != WriteRecord) check_running(burst, length, owner, where, live);
 
     foreach (beats[b]) begin
       for (int unsigned lane = 0; lane < 64; lane++) begin
@@ -211,30 +289,52 @@ class ev_write_check;
     end
   endfunction
 
-  // The checker on made-up bursts: one clean, one running into the next shard,
-  // one with no strobe and one into an input shard. Returns the cases it missed.
+  // A made-up job for the self-check: n shards of 128 bytes from base, the
+  // listed ones written, reads at read_addr, started at a cycle (0: queued)
+  protected static function ev_job self_job(string job_name, int unsigned n, longint unsigned base,
+                                            int unsigned outputs[$], longint unsigned read_addr,
+                                            longint unsigned status_addr,
+                                            longint unsigned start_cycle);
+    ev_job job = new(job_name);
+    job.n = 16'(n);
+    job.lg_t = 0;
+    job.shard_bytes = 128;
+    job.status_addr = status_addr;
+    job.first_read_cycle = start_cycle;
+    job.started = start_cycle != 0;
+    job.shard_addr = new[n];
+    foreach (job.shard_addr[i]) job.shard_addr[i] = base + 128 * i;
+    job.prediction = new();
+    job.prediction.output_shard = new[n];
+    foreach (outputs[i]) job.prediction.output_shard[outputs[i]] = 1;
+    job.prediction.may_read(read_addr, 64);
+    return job;
+  endfunction
+
+  // The checker on made-up bursts, with a running job, a job queued behind it
+  // whose third shard overlaps the running job's, and an earlier job whose
+  // record is still on its way. Returns the cases it missed.
   static function int unsigned self_check();
     ev_write_check check = new();
-    ev_job job = new("write_check_self");
+    ev_job running = self_job("running", 4, 64'h1000, '{2, 3}, 64'h6000, 64'h3800, 10);
+    ev_job queued = self_job("queued", 4, 64'h2000, '{1, 2}, 64'h7000, 64'h3000, 0);
+    ev_job earlier = self_job("earlier", 2, 64'h4000, '{1}, 64'h5000, 64'h3400, 5);
     ev_job live[$];
     int unsigned missed = 0;
     longint unsigned expected = 0;
-    longint unsigned case_addr[4] = '{64'h1100, 64'h1140, 64'h1180, 64'h1000};
-    int unsigned case_beats[4] = '{2, 2, 1, 1};
-    bit case_strobed[4] = '{1, 1, 0, 1};
-    bit case_faulty[4] = '{0, 1, 1, 1};
-    job.n = 4;
-    job.lg_t = 1;
-    job.shard_bytes = 128;
-    job.shard_addr = new[4];
-    foreach (job.shard_addr[i]) job.shard_addr[i] = 64'h1000 + 128 * i;
-    job.prediction = new();
-    job.prediction.output_shard = new[4];
-    job.prediction.output_shard[2] = 1;
-    job.prediction.output_shard[3] = 1;
+    // Cases: address, beats, bytes strobed per beat (none, the low four or all), faulty
+    longint unsigned case_addr[9] = '{
+        64'h1100, 64'h1140, 64'h1180, 64'h1000, 64'h2080, 64'h3000, 64'h4080, 64'h3800, 64'h1180
+    };
+    int unsigned case_beats[9] = '{2, 2, 1, 1, 1, 1, 2, 1, 2};
+    int unsigned case_strobed[9] = '{64, 64, 0, 64, 64, 4, 64, 4, 64};
+    bit case_faulty[9] = '{0, 1, 1, 1, 1, 1, 1, 0, 0};
+    queued.shard_addr[2] = 64'h1100;
     check.report_limit = 0;
-    check.add_job(job);
-    live.push_back(job);
+    check.add_job(earlier);
+    check.add_job(running);
+    check.add_job(queued);
+    live = '{earlier, running, queued};
     foreach (case_addr[c]) begin
       ev_axi_burst burst = new();
       ev_axi_wbeat beats[$];
@@ -243,7 +343,7 @@ class ev_write_check;
       burst.ax.len = 8'(case_beats[c] - 1);
       for (int unsigned b = 0; b < case_beats[c]; b++) begin
         ev_axi_wbeat beat = new();
-        beat.strb = case_strobed[c] ? '1 : '0;
+        beat.strb = (case_strobed[c] == 64) ? '1 : ev_strb_t'((64'(1) << case_strobed[c]) - 1);
         beat.last = b == case_beats[c] - 1;
         beats.push_back(beat);
       end

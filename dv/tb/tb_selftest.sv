@@ -53,6 +53,34 @@ module tb_selftest;
     wait_idle("reads", 400_000);
   endtask
 
+  function automatic bit has_text(string text, string part);
+    for (int i = 0; i + part.len() <= text.len(); i++) begin
+      if (text.substr(i, i + part.len() - 1) == part) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A planted fault must be flagged by every check that it names, each with
+  // its own message
+  task automatic expect_flagged(string what, string messages[$]);
+    mem.caught_faults.delete();
+    mem.expected_faults = messages.size();
+    wait_idle(what, 20_000);
+    foreach (messages[i]) begin
+      bit found = 0;
+      foreach (mem.caught_faults[c]) found |= has_text(mem.caught_faults[c], messages[i]);
+      if (!found) begin
+        ev_tb_log::error("selftest", $sformatf("%s: the memory did not flag \"%s\"", what, messages[i]));
+      end
+    end
+    if (mem.caught_faults.size() != messages.size()) begin
+      ev_tb_log::error("selftest", $sformatf(
+                       "%s: %0d faults flagged, %0d planted", what, mem.caught_faults.size(),
+                       messages.size()));
+    end
+    mem.expected_faults = 0;
+  endtask
+
   initial begin
     bit [31:0] value;
     logic [1:0] resp;
@@ -134,6 +162,27 @@ module tb_selftest;
                        "a read across 4 KiB or a strobe below the address was not flagged");
     end
     mem.expected_faults = 0;
+
+    // WLAST and burst-length faults, one burst at a time
+    manager.write_fault(8, 64'h4_0000_0000, 4, 2, 1);
+    expect_flagged("WLAST early", '{"WLAST on beat 2 of the 4-beat burst", "got 2 W beats"});
+    manager.write_fault(9, 64'h4_0000_1000, 2, 3, 2);
+    expect_flagged("W burst longer than its AW", '{
+                   "no WLAST on the last beat of the 2-beat burst",
+                   "WLAST on beat 3 of the 2-beat burst",
+                   "got 3 W beats"
+                   });
+    manager.write_fault(10, 64'h4_0000_2000, 65, 65, 64);
+    expect_flagged("AW over a page", '{"longer than the 64 beats", "crosses a 4 KiB boundary"});
+    manager.write_fault(11, 64'h4_0000_4000, 1, 258, 257);
+    expect_flagged("W without WLAST", '{
+                   "no WLAST on the last beat of the 1-beat burst", "runs past 256 beats without WLAST"
+                   });
+
+    // Write bursts of a queued job, of an ended one, and the other buffer checks
+    if (ev_write_check::self_check() != 0) begin
+      ev_tb_log::error("selftest", "the write-burst check misses a planted fault on made-up bursts");
+    end
 
     // Reset with traffic open clears the memory's transfers
     for (int i = 0; i < 20; i++) manager.read(i, 64'h1_0000_0000 + 4096 * i, 32);
