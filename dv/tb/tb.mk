@@ -110,15 +110,16 @@ $(addprefix tb-test-,$(TB_PERF_TESTS)): tb-test-%: $(TB_PERF_BIN) $(TB_KNOWN_FAI
 	$(tb_run)
 
 # Configuration sweep. tb_top is rebuilt for each point of m, lanes and largest
-# lg N (named m16-l32-g9 and so on) and runs a short ENCODE, invalid_desc and
-# verify_random, the only VERIFY test whose codes follow the build.
+# lg N (named m16-l32-g9 and so on) and runs every job type on stripes sized to
+# the build: ENCODE, DELTA, RECOVER and REPAIR from the sweep package,
+# verify_random, whose codes follow the build, and invalid_desc.
 # make sweep runs every point and is not part of make test; sweep-ci runs a
 # subset in make test. Each run leaves a result file and never stops make, so
 # that every point runs; the summary fails when any run failed or left no
 # result. The known-failures list applies with names like sweep-m8-l4-g7-invalid_desc.
 SWEEP_DIR = $(BUILD)/sweep
 SWEEP_BUILD_JOBS ?= 2
-SWEEP_TESTS = encode_sweep invalid_desc verify_random
+SWEEP_TESTS = encode_sweep invalid_desc delta_sweep verify_random recover_sweep repair_sweep
 SWEEP_LANES = 4 8 16 32
 sweep_points = $(foreach lanes,$(SWEEP_LANES),$(foreach lg,$(2),m$(1)-l$(lanes)-g$(lg)))
 SWEEP_POINTS = $(call sweep_points,8,6 7) $(call sweep_points,16,6 7 8 9 10 11 12)
@@ -159,21 +160,18 @@ define sweep_run
 	if [ ! -x $$dir/tb_top ]; then \
 		echo "FAIL build failed, $$(grep -m1 -E '%Error|%Fatal|missing' $$dir/build.log)" > $$result; \
 	else \
-		timeout $(TB_TIMEOUT) $$dir/tb_top $(SIM_RUN_FLAGS) +test=$(2) > $$log 2>&1; status=$$?; \
+		timeout $(or $(TB_TIMEOUT_$(2)),$(TB_TIMEOUT)) $$dir/tb_top $(SIM_RUN_FLAGS) +test=$(2) > $$log 2>&1; status=$$?; \
 		if [ $$status -eq 0 ] && grep -qE '^PASS $(2)( |$$)' $$log; then echo "PASS" > $$result; \
 		else echo "FAIL exit $$status, $$(grep -m1 -E '^ERROR|%Error|%Fatal' $$log)" > $$result; fi; \
 	fi; \
 	echo "sweep-$(1)-$(2): $$(cat $$result)"
 endef
 
-$(addprefix sweep-,$(addsuffix -encode_sweep,$(SWEEP_POINTS))): sweep-%-encode_sweep: $(SWEEP_DIR)/%/tb_top
-	$(call sweep_run,$*,encode_sweep)
-
-$(addprefix sweep-,$(addsuffix -invalid_desc,$(SWEEP_POINTS))): sweep-%-invalid_desc: $(SWEEP_DIR)/%/tb_top
-	$(call sweep_run,$*,invalid_desc)
-
-$(addprefix sweep-,$(addsuffix -verify_random,$(SWEEP_POINTS))): sweep-%-verify_random: $(SWEEP_DIR)/%/tb_top
-	$(call sweep_run,$*,verify_random)
+define sweep_rule
+$(addprefix sweep-,$(addsuffix -$(1),$(SWEEP_POINTS))): sweep-%-$(1): $(SWEEP_DIR)/%/tb_top
+	$$(call sweep_run,$$*,$(1))
+endef
+$(foreach test,$(SWEEP_TESTS),$(eval $(call sweep_rule,$(test))))
 
 # Summary of runs $(1) for target $(2), with the known-failures rules of tb-test
 define sweep_report
