@@ -58,8 +58,10 @@ failed. A run that crashes, times out or does not print that line fails.
        input of a job in flight. Every written byte must belong to an output of a job
        in flight and equal the predicted value, or to its status array, or to the
        completion ring. Each record is checked when it lands. Its write check
-       (``ev_write_check``) takes every write burst whole and keeps the burst
-       statistics of shard writes for the tests.
+       (``ev_write_check``) takes every write burst whole, requires it to land in
+       a buffer of the running job (the live job whose reads began last) or in the
+       completion ring, and keeps the burst statistics of shard writes for the
+       tests.
 
 Expected values are computed when a job is submitted, so a test submits a job that
 reads another job's output only after that job's record has been seen.
@@ -485,6 +487,17 @@ strobes.
        quarter, 60 % backpressure. The suspects must be exactly the planted shards.
        The test also runs in the configuration sweep, which gives it m = 8.
      -
+   * - ``verify_past_t``
+     - Stripes built so that a solve returns more new roots than the suspects have
+       room for under T, each column with at most T/2 bad shards so that every solve
+       is exact. (64, 48): 8 bad shards in one column, 1 in a later one, 8 new ones
+       in a third (refused, 9 + 8 > 16) and 1 new in a fourth, so 10 suspects, 4
+       solves and UNLOCATED. (64, 48): 8, then 1, then a column with one suspect and
+       7 new shards, whose 7 new roots bring the suspects to exactly 16, then a new
+       bad shard that the 16 explain: 16 suspects, 3 solves, no UNLOCATED. (24, 16)
+       over three tiles: 4 in tile 0, then 1, 4 new (refused) and 1 new in tiles 1
+       and 2: 6 suspects, 4 solves and UNLOCATED. The model must give the same.
+     -
    * - ``repair``
      - (64, 48) with two erasures and seven bad shards in seven columns
        (2e + f = n - k), solve limit 1. (32, 24) with two bad shards in different
@@ -700,11 +713,13 @@ bytes at m = 8 and little-endian 16-bit words at m = 16, and validation uses the
 build's largest lg N. Every test checks that ``BUILD`` reports the configured m,
 lanes and largest lg N.
 
-Each point runs ``invalid_desc``, which includes a descriptor one shard past the
-build's largest N, ``verify_random`` with the codes that fit the build, and
-``encode_sweep``. The latter submits eight ENCODE jobs, one per
-queue, with 70 % backpressure. Their shapes follow the build's largest N (written N
-here), and a chunk tile is ``pbuf_symbols`` / T columns:
+Each point runs every job type: ``invalid_desc``, which includes a descriptor one
+shard past the build's largest N, ``verify_random`` with the codes that fit the
+build, and four tests of the sweep package whose codes follow the build's largest N
+(written N here). A stripe of these is as long as one tile of its code plus a few
+columns where that stays small, so that a second, short tile follows without the
+larger points running for long. ``encode_sweep`` submits eight ENCODE jobs, one per
+queue, with 70 % backpressure, and a chunk tile is ``pbuf_symbols`` / T columns:
 
 .. list-table::
    :header-rows: 1
@@ -747,9 +762,37 @@ here), and a chunk tile is ``pbuf_symbols`` / T columns:
      - 2
      - one 2-byte shard (two symbols at m = 8)
 
+A tile below is ``half_symbols`` / 2^lg N columns for a code of length n, where lg N
+is n rounded up to a power of two. The data, the erasures and the errors are random,
+STATUS_EN is off for a quarter of the DELTA and RECOVER jobs, and the results are
+held to the model like any other job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Jobs (n, n - k)
+   * - ``delta_sweep``
+     - One random data shard changed, 70 % backpressure: (N, N/4) one tile plus 3
+       columns, (3N/4, N/4) one tile plus 1, (N/2 + 3, N/8) with 65 columns and the
+       new data off the 64-byte grid, (N - 1, 1), (2, 1) and (5, 2).
+   * - ``recover_sweep``
+     - 60 % backpressure and read latency up to 80 cycles: (N, N/2) with N/2 data and
+       parity shards erased over a tile plus 3 columns, (N, N/4) with up to N/4 data
+       shards, (3N/4, N/8) with every parity shard, (N/2 + 3, N/8) at random 2-byte
+       offsets with up to N/8 of both, (N - 1, 1), (2, 1) and (5, 2).
+   * - ``repair_sweep``
+     - 2e + f <= n - k with a solve limit of 0 to 2, the located and erased shards
+       checked against those planted: (N, min(N/4, 32)) on the bound with the errors
+       in one column, (N/2 + 3, min(N/8, 16)) at random offsets with each error in one
+       to three columns, (3N/4, min(N/8, 8)) on the bound with every error in every
+       column of a tile, (5, 2) with one error, and from lg N = 9 up (N, 256), the
+       solver's largest n - k, with up to three errors in one column.
+
 The points are m = 16 with 4, 8, 16 and 32 lanes and a largest lg N of 6 to 12, and
 m = 8 with the same lanes and a largest lg N of 6 and 7 (lg N is at most m - 1). That
-is 36 points and 108 runs. ``make sweep`` runs them all, with the builds in parallel
+is 36 points and 216 runs. ``make sweep`` runs them all, with the builds in parallel
 under ``make -j``, and is not part of ``make test``. A point is named like
 ``m16-l32-g9`` and keeps its build and logs in ``build/sweep/<point>``. ``make
 sweep-ci`` is part of ``make test`` and runs three points:
@@ -905,11 +948,33 @@ Checks of the testbench
 (random bursts with random IDs, far and near latency, in-order and reordering
 modes, injected errors, reset with reads open, a read across 4 KiB and a stray
 strobe that must be flagged) and the register driver against a small register
-file. That the top-level tests can fail on a design fault is shown by the mutant
-runs (``make mutants``), which plant one-line faults in a copy of the RTL.
-``host_write_bursts`` first feeds the write check four made-up bursts (one clean, one
-that runs from one shard into the next, one without strobes and one into an input
-shard) and fails unless exactly the three faulty ones are flagged.
+file. It then plants four write faults, one burst at a time, and fails unless the
+memory flags each with the message of every check that the fault breaks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Planted burst
+     - Checks that must fire
+   * - AW of 4 beats, WLAST on the second W beat
+     - WLAST on a beat before the last, W beat count
+   * - AW of 2 beats, 3 W beats with WLAST on the third
+     - no WLAST on the last beat, WLAST after it, W beat count
+   * - AW of 65 beats from the start of a page
+     - length over the 64 beats of a page, 4 KiB crossing
+   * - AW of 1 beat, 257 W beats without WLAST, then one with it
+     - no WLAST on the last beat, W run past 256 beats
+
+Both ``tb-selftest`` and ``host_write_bursts`` also feed the write check nine
+made-up bursts around three jobs: one running, one queued behind it whose output
+shard overlaps the running job's, and an earlier one whose record is still on its
+way. The bursts are into the running job's shards and status array (three clean),
+from one shard into the next, without strobes, into an input shard, into the
+queued job's shard and status array, and into the earlier job's shard, and the
+check fails unless exactly the six faulty ones are flagged. That the top-level tests
+can fail on a design fault is shown by the mutant runs (``make mutants``), which
+plant one-line faults in a copy of the RTL.
 
 Known failures
 --------------
@@ -923,13 +988,14 @@ known-issues list.
 Not covered yet
 ---------------
 
-* The length and WLAST checks of the memory model are not exercised by
-  ``tb-selftest``, whose manager never sends a wrong WLAST or a burst over 64 beats.
-  The write check of the scoreboard is exercised on made-up bursts only (see Checks
+* The write check of the scoreboard is exercised on made-up bursts only (see Checks
   of the testbench).
 * The write check classifies a burst by its first strobed byte. It does not require
-  the strobes inside a shard to be contiguous, and it does not tell a job that is
-  running from one that is queued behind it, since both have live buffers.
+  the strobes inside a shard to be contiguous. It finds the running job from the
+  first read of each job, so a queued job whose inputs share a line with the running
+  job's counts as started, and a write into its buffers is then not flagged. For the
+  same reason a job that shares inputs with a later one is not held to have ended
+  when the later one starts.
 * Write-out beats per cycle are printed by ``host_write_bursts`` and have no target.
 
 * The power tests read the clock enables, not the gated clocks, so a clock gate
@@ -953,9 +1019,9 @@ Not covered yet
 * DATA_WRITTEN of a FAILED REPAIR without erasures, whose shards were located in a
   tile before the failing one, is compared only with the bus, because the model
   does not say in which tile a shard joined B.
-* At configurations other than the default, only ENCODE, ``invalid_desc`` and
-  ``verify_random`` run (see Configuration sweep). DELTA, RECOVER, REPAIR, the other
-  VERIFY tests, the host tests and the measured targets run on the default build
-  only.
+* At configurations other than the default, each job type runs in one or two
+  tests on short stripes (see Configuration sweep). The directed DELTA, RECOVER,
+  REPAIR and VERIFY tests, stops, errors, the host tests and the measured targets run
+  on the default build only.
 * The ``CQ_SIZE`` and ring-configuration write rules (writes ignored while
   enabled or busy) have no top-level test yet.
