@@ -47,6 +47,7 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
   ev_test_verify_random verify_random;
   ev_test_verify_stop verify_stop;
   ev_test_decode_errors decode_errors;
+  ev_test_verify_past_t verify_past_t;
   case (test_name)
     "encode_perf": begin
       encode_perf = new(env);
@@ -223,6 +224,10 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
     "decode_errors": begin
       decode_errors = new(env);
       return decode_errors;
+    end
+    "verify_past_t": begin
+      verify_past_t = new(env);
+      return verify_past_t;
     end
     default: return null;
   endcase
