@@ -4,6 +4,7 @@ rtl/common/ev_fifo.sv
 rtl/common/ev_ram_1p.sv
 rtl/common/ev_clock_gate.sv
 rtl/common/ev_reset_sync.sv
+rtl/common/ev_sync.sv
 rtl/common/ev_id_ctx.sv
 rtl/pwr/ev_pwr.sv
 rtl/csr/ev_csr_regs_pkg.sv

@@ -3,7 +3,8 @@
 // cycles after the last active cycle, so a unit that the running job does not use is
 // gated, and 64 idle cycles leave every enable low. A quiesce request holds the register
 // port and the scheduler, watches for work for a few cycles, then denies, or flushes the
-// coalesced interrupts and accepts.
+// coalesced interrupts and accepts. QREQn may come from another clock domain, so it
+// passes a two-flop synchronizer and the block sees each of its edges two cycles late.
 
 module ev_pwr #(
     /* verilator lint_off UNUSEDPARAM */
@@ -94,6 +95,18 @@ module ev_pwr #(
   // its idle value, so only the raw AWVALID and ARVALID inputs can raise it.
   assign qactive_o = rst_ni && work;
 
+  // QREQn in the clock domain of the block, low (a request) during reset
+  logic qreqn_sync;
+
+  ev_sync #(
+      .ResetValue(1'b0)
+  ) u_qreqn_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (qreqn_i),
+      .q_o   (qreqn_sync)
+  );
+
   // Q-channel state
   q_state_e state_q;
   q_state_e state_d;
@@ -106,8 +119,8 @@ module ev_pwr #(
     state_d = state_q;
     step_d  = '0;
     unique case (state_q)
-      QStopped: if (qreqn_i) state_d = QRun;
-      QRun: if (!qreqn_i) state_d = QSettle;
+      QStopped: if (qreqn_sync) state_d = QRun;
+      QRun: if (!qreqn_sync) state_d = QSettle;
       QSettle: begin
         if (work) begin
           state_d = QDenied;
@@ -121,12 +134,12 @@ module ev_pwr #(
         if (step_q == FlushLast) state_d = QStopped;
         else step_d = step_q + 1'b1;
       end
-      QDenied: if (qreqn_i) state_d = QRun;
+      QDenied: if (qreqn_sync) state_d = QRun;
       default: state_d = QStopped;
     endcase
   end
 
-  // Reset leaves the block stopped, so it runs only once qreqn_i is seen high
+  // Reset leaves the block stopped, so it runs only once QREQn is seen high
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= QStopped;
@@ -144,9 +157,10 @@ module ev_pwr #(
   assign qacceptn_o = qacceptn_q;
   assign qdeny_o = qdeny_q;
 
-  // The hold follows qreqn_i at once in the run, stopped and denied states, so the
-  // register port opens in the cycle that qreqn_i is seen high after reset or a quiesce.
-  assign csr_hold_o = !qreqn_i || (state_q == QSettle) || (state_q == QFlush);
+  // The hold follows the synchronized QREQn at once in the run, stopped and denied
+  // states, so the register port opens in the cycle that QREQn is seen high after reset
+  // or a quiesce.
+  assign csr_hold_o = !qreqn_sync || (state_q == QSettle) || (state_q == QFlush);
   assign csr_irq_flush_o = state_q == QFlush;
 
   // Assertions
@@ -163,10 +177,10 @@ module ev_pwr #(
     else $error("ev_pwr: unit %0d enabled after %0d idle cycles", gate, IdleCycles);
   end
 
-  // Controller side of the handshake
-  qreqn_fall_a : assert property ($fell(qreqn_i) |-> qacceptn_q && !qdeny_q)
+  // Controller side of the handshake, as the block sees it
+  qreqn_fall_a : assert property ($fell(qreqn_sync) |-> qacceptn_q && !qdeny_q)
   else $error("ev_pwr: QREQn fell outside the run state");
-  qreqn_rise_a : assert property ($rose(qreqn_i) |-> !qacceptn_q || qdeny_q)
+  qreqn_rise_a : assert property ($rose(qreqn_sync) |-> !qacceptn_q || qdeny_q)
   else $error("ev_pwr: QREQn rose before the accept or the deny");
 
   deny_in_request_a : assert property (qdeny_q |-> qacceptn_q)
@@ -175,7 +189,7 @@ module ev_pwr #(
   else $error("ev_pwr: register port open while a quiesce is decided");
   accept_after_flush_a : assert property ($fell(qacceptn_q) |-> $past(state_q) == QFlush)
   else $error("ev_pwr: accept without the interrupt flush");
-  hold_when_stopped_a : assert property (!qacceptn_q && !qreqn_i |-> csr_hold_o)
+  hold_when_stopped_a : assert property (!qacceptn_q && !qreqn_sync |-> csr_hold_o)
   else $error("ev_pwr: register port open while stopped");
   // verilog_format: on
 `endif

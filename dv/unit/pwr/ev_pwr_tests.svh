@@ -37,7 +37,8 @@ task automatic end_test(int unsigned errors_before);
   else $display("FAIL ev_pwr %s: %0d errors", test_name, errors - errors_before);
 endtask
 
-// Reset with qreqn_i high: the block runs and the register port opens at once
+// Reset with qreqn_i high: the register port opens and the block runs as soon as the
+// synchronizer passes qreqn_i
 task automatic test_reset_run();
   idle_inputs();
   axil_awvalid = 1;
@@ -45,9 +46,15 @@ task automatic test_reset_run();
   apply_reset(1);
   axil_awvalid = 0;
   axil_arvalid = 0;
-  expect_true(!csr_hold, "register port held in the first cycle after reset");
+  repeat (HoldCycles) begin
+    expect_true(csr_hold && !qacceptn,
+                "register port open before qreqn_i is through the synchronizer");
+    step();
+  end
+  expect_true(!csr_hold, $sformatf("register port held in cycle %0d after reset", HoldCycles + 1));
   step();
-  expect_true(qacceptn && !qdeny, "not running in the second cycle after reset");
+  expect_true(qacceptn && !qdeny, $sformatf("not running in cycle %0d after reset", ExitCycles + 1
+              ));
   step(8);
 endtask
 
@@ -64,13 +71,14 @@ task automatic test_reset_stopped();
   step(4);
 endtask
 
-// Idle request: accepted within the bound, port held, then the exit
+// Idle request: accepted after exactly AcceptCycles, port held, then the exit
 task automatic test_accept_idle();
   int unsigned taken;
   begin_test("accept_idle");
   step(100);
   request_accept(taken);
-  expect_true(taken <= AcceptBound, $sformatf("idle accept after %0d cycles", taken));
+  expect_true(taken == AcceptCycles, $sformatf(
+              "idle accept after %0d cycles, expected %0d", taken, AcceptCycles));
   $display("INFO  [accept_idle] accepted %0d cycles after qreqn_i fell", taken);
   repeat (50) begin
     expect_true(csr_hold && !qacceptn && !qdeny, "stopped state not kept");
@@ -101,31 +109,33 @@ task automatic test_deny_causes();
     step($urandom_range(5, 0));
     expect_true(qdeny, "deny dropped before qreqn_i rose");
     qreqn = 1;
-    wait_q(1, 0, 2, taken);
-    expect_true(taken == 1, "QDENY did not fall in the cycle after qreqn_i rose");
+    wait_q(1, 0, ExitCycles + 1, taken);
+    expect_true(taken == ExitCycles, $sformatf(
+                "QDENY fell %0d cycles after qreqn_i rose, expected %0d", taken, ExitCycles));
     step(2);
   end
 endtask
 
-// A cause that shows up inside the decision window denies. One that shows up after it,
-// while the interrupts are flushed, is too late and the accept goes ahead.
+// A cause that shows up inside the decision window denies. One that shows up before it,
+// while qreqn_i is still in the synchronizer, or after it, while the interrupts are
+// flushed, does not, and the accept goes ahead.
 task automatic test_decision_window();
   int unsigned taken;
   begin_test("decision_window");
   for (int unsigned cause = 0; cause < NumCauses; cause++) begin
-    for (int unsigned offset = 1; offset <= DecideCycles + 4; offset++) begin
+    for (int unsigned offset = 1; offset <= SyncCycles + DecideCycles + 4; offset++) begin
       qreqn = 0;
       step(offset);
       set_cause(cause, 1);
       step();
       set_cause(cause, 0);
-      if (offset <= DecideCycles) begin
+      if (offset > SyncCycles && offset <= SyncCycles + DecideCycles) begin
         wait_q(1, 1, AcceptBound, taken);
       end else begin
         wait_q(0, 0, AcceptBound, taken);
       end
       qreqn = 1;
-      wait_q(1, 0, 2, taken);
+      wait_q(1, 0, ExitCycles + 1, taken);
       step(2);
     end
   end
@@ -247,17 +257,17 @@ task automatic test_reset_in_quiesce();
     request_accept(taken);
     step(5);
     apply_reset(qreqn_at_reset[0]);
-    step(3);
+    step(ExitCycles);
     expect_true(qacceptn == qreqn_at_reset[0] && !qdeny, "state after reset from stopped");
     if (!qacceptn) exit_stopped();
     step(3);
 
     // Every cycle of the decision and the flush
-    for (int unsigned offset = 1; offset <= DecideCycles + 6; offset++) begin
+    for (int unsigned offset = 1; offset <= AcceptCycles + 1; offset++) begin
       qreqn = 0;
       step(offset);
       apply_reset(qreqn_at_reset[0], $urandom_range(3, 1));
-      step(3);
+      step(ExitCycles);
       expect_true(qacceptn == qreqn_at_reset[0] && !qdeny, $sformatf(
                   "state after reset %0d cycles into a request", offset));
       if (!qacceptn) exit_stopped();
@@ -271,7 +281,7 @@ task automatic test_reset_in_quiesce();
     csr_busy = 0;
     step(3);
     apply_reset(qreqn_at_reset[0]);
-    step(3);
+    step(ExitCycles);
     expect_true(qacceptn == qreqn_at_reset[0] && !qdeny, "state after reset from denied");
     if (!qacceptn) exit_stopped();
     step(3);

@@ -7,6 +7,13 @@ module tb_ev_pwr;
   localparam int unsigned AcceptBound = 256;
   localparam int unsigned DecideCycles = 4;
   localparam int unsigned FlushToAccept = 3;
+  // Cycle counts of the host interface, from the first cycle with qreqn_i low or high
+  localparam int unsigned SyncCycles = 2;
+  localparam int unsigned HoldCycles = SyncCycles;
+  localparam int unsigned FirstDenyCycles = SyncCycles + 2;
+  localparam int unsigned LastDenyCycles = FirstDenyCycles + DecideCycles - 1;
+  localparam int unsigned AcceptCycles = SyncCycles + 1 + DecideCycles + 4;
+  localparam int unsigned ExitCycles = SyncCycles + 1;
   localparam time HalfPeriod = 5;
   localparam time DriveDelay = 1;
 
@@ -86,11 +93,18 @@ module tb_ev_pwr;
   endfunction
 
   // Monitor. Samples mid-cycle, after the stimulus of the cycle has settled. Its model
-  // counts, per unit, the cycles since the unit was last active.
+  // counts, per unit, the cycles since the unit was last active, and delays qreqn_i by
+  // the two flops of the synchronizer (qreqn_seen), which reset low.
   int unsigned since_active[NumGates];
   int unsigned cycle = 0;
   int unsigned cycles_out_of_reset = 0;
   logic prev_qreqn;
+  logic qreqn_seen;
+  logic qreqn_delay[SyncCycles];
+  int unsigned qreqn_age;
+  int unsigned prev_qreqn_age;
+  logic prev_qreqn_seen;
+  logic prev_csr_hold;
   logic prev_qacceptn;
   logic prev_qdeny;
   logic prev_rst_n;
@@ -108,6 +122,9 @@ module tb_ev_pwr;
     for (int unsigned gate = 0; gate < NumGates; gate++) since_active[gate] = IdleCycles;
     request_open = 0;
     cycles_out_of_reset = 0;
+    foreach (qreqn_delay[stage]) qreqn_delay[stage] = 1'b0;
+    qreqn_seen = 1'b0;
+    qreqn_age  = 0;
   endfunction
 
   initial monitor_reset();
@@ -122,10 +139,18 @@ module tb_ev_pwr;
     end else begin
       cycles_out_of_reset++;
       if (cycles_out_of_reset == 1) first_qreqn = qreqn;
+      qreqn_seen = qreqn_delay[SyncCycles-1];
+      for (int stage = SyncCycles - 1; stage > 0; stage--)
+      qreqn_delay[stage] = qreqn_delay[stage-1];
+      qreqn_delay[0] = qreqn;
+      prev_qreqn_age = qreqn_age;
+      qreqn_age = (cycles_out_of_reset == 1 || qreqn != prev_qreqn) ? 0 : qreqn_age + 1;
       check_gates();
       check_qchannel();
     end
     prev_qreqn = qreqn;
+    prev_qreqn_seen = qreqn_seen;
+    prev_csr_hold = csr_hold;
     prev_qacceptn = qacceptn;
     prev_qdeny = qdeny;
     prev_rst_n = rst_n;
@@ -162,33 +187,68 @@ module tb_ev_pwr;
     expect_true(qactive == work_now(), $sformatf("qactive %b with work %b", qactive, work_now()));
     expect_true(!qdeny || qacceptn, "QDENY high with QACCEPTn low");
 
-    // The register port is held from the fall of qreqn_i until the block runs again
-    if (!qreqn) expect_true(csr_hold, "readys not held with qreqn_i low");
-    if (qreqn && qacceptn && !qdeny) expect_true(!csr_hold, "readys held in the run state");
-    if (qreqn && (!qacceptn || qdeny))
+    // The register port is held from the fall of qreqn_i, as the block sees it, until the
+    // block runs again
+    if (!qreqn_seen) expect_true(csr_hold, "readys not held with qreqn_i low");
+    if (qreqn_seen && qacceptn && !qdeny) expect_true(!csr_hold, "readys held in the run state");
+    if (qreqn_seen && (!qacceptn || qdeny))
       expect_true(!csr_hold, "readys still held after qreqn_i rose");
     if (csr_irq_flush)
-      expect_true(!qreqn && qacceptn && !qdeny, "interrupt flush outside a quiesce decision");
+      expect_true(!qreqn_seen && qacceptn && !qdeny, "interrupt flush outside a quiesce decision");
 
-    // After reset the block runs only if qreqn_i was high
-    if (cycles_out_of_reset == 1)
-      expect_true(!qacceptn && !qdeny, "Q-channel not stopped in the first cycle after reset");
-    if (cycles_out_of_reset == 2)
-      expect_true(
-          qacceptn == first_qreqn, $sformatf(
-          "qacceptn %b in the second cycle after reset with qreqn_i %b", qacceptn, first_qreqn));
+    // After reset the block runs only if qreqn_i was high, once the synchronizer passes it
+    if (cycles_out_of_reset <= ExitCycles)
+      expect_true(!qacceptn && !qdeny, $sformatf(
+                  "Q-channel not stopped in cycle %0d after reset", cycles_out_of_reset));
+    if (cycles_out_of_reset == ExitCycles + 1)
+      expect_true(qacceptn == first_qreqn, $sformatf(
+                  "qacceptn %b in cycle %0d after reset with qreqn_i %b",
+                  qacceptn,
+                  cycles_out_of_reset,
+                  first_qreqn
+                  ));
 
     if (cycles_out_of_reset >= 2) begin
       // Output edges allowed by the four-phase handshake
       if (prev_qacceptn && !qacceptn)
-        expect_true(!prev_qreqn && !prev_qdeny, "QACCEPTn fell without a request");
-      if (!prev_qacceptn && qacceptn) expect_true(prev_qreqn, "QACCEPTn rose without an exit");
+        expect_true(!prev_qreqn_seen && !prev_qdeny, "QACCEPTn fell without a request");
+      if (!prev_qacceptn && qacceptn) expect_true(prev_qreqn_seen, "QACCEPTn rose without an exit");
       if (!prev_qdeny && qdeny)
-        expect_true(!prev_qreqn && prev_qacceptn, "QDENY rose without a request");
-      if (prev_qdeny && !qdeny) expect_true(prev_qreqn, "QDENY fell before QREQn rose");
+        expect_true(!prev_qreqn_seen && prev_qacceptn, "QDENY rose without a request");
+      if (prev_qdeny && !qdeny) expect_true(prev_qreqn_seen, "QDENY fell before QREQn rose");
 
-      // Request bookkeeping: opened at the first cycle with qreqn_i low in the run state
-      if (!request_open && prev_qreqn && !qreqn && prev_qacceptn && !prev_qdeny) begin
+      // Exact cycle counts of the host interface, from the last edge of qreqn_i before
+      // this cycle, since the controller may answer in the cycle that it sees the change
+      if (csr_hold != prev_csr_hold)
+        expect_true(csr_hold == !prev_qreqn && prev_qreqn_age + 1 == HoldCycles, $sformatf(
+                    "hold went to %b %0d cycles after qreqn_i went to %b, expected %0d",
+                    csr_hold,
+                    prev_qreqn_age + 1,
+                    prev_qreqn,
+                    HoldCycles
+                    ));
+      if (prev_qacceptn && !qacceptn)
+        expect_true(
+            !prev_qreqn && prev_qreqn_age + 1 == AcceptCycles, $sformatf(
+            "accepted %0d cycles after qreqn_i fell, expected %0d", prev_qreqn_age + 1, AcceptCycles
+            ));
+      if (!prev_qdeny && qdeny)
+        expect_true(
+            !prev_qreqn && prev_qreqn_age + 1 >= FirstDenyCycles &&
+                        prev_qreqn_age + 1 <= LastDenyCycles,
+            $sformatf(
+            "denied %0d cycles after qreqn_i fell, expected %0d to %0d",
+            prev_qreqn_age + 1,
+            FirstDenyCycles,
+            LastDenyCycles
+            ));
+      if ((!prev_qacceptn && qacceptn) || (prev_qdeny && !qdeny))
+        expect_true(
+            prev_qreqn && prev_qreqn_age + 1 == ExitCycles, $sformatf(
+            "running %0d cycles after qreqn_i rose, expected %0d", prev_qreqn_age + 1, ExitCycles));
+
+      // Request bookkeeping: opened at the first cycle with qreqn_i seen low in the run state
+      if (!request_open && prev_qreqn_seen && !qreqn_seen && prev_qacceptn && !prev_qdeny) begin
         request_open = 1;
         request_age = 0;
         request_work_seen = 0;
@@ -264,7 +324,7 @@ module tb_ev_pwr;
     int unsigned taken;
     if (!qacceptn || qdeny) begin
       qreqn = 1;
-      wait_q(1, 0, 4, taken);
+      wait_q(1, 0, 2 * ExitCycles, taken);
     end
     qreqn = 1;
     step();
@@ -278,8 +338,9 @@ module tb_ev_pwr;
   task automatic exit_stopped();
     int unsigned taken;
     qreqn = 1;
-    wait_q(1, 0, 2, taken);
-    expect_true(taken == 1, $sformatf("exit took %0d cycles", taken));
+    wait_q(1, 0, ExitCycles + 1, taken);
+    expect_true(taken == ExitCycles, $sformatf(
+                "exit took %0d cycles, expected %0d", taken, ExitCycles));
   endtask
 
   `include "ev_pwr_tests.svh"
