@@ -755,6 +755,92 @@ module ev_top #(
       s_axil_rsp_o.r
   ))
   else $error("ev_top: AXI4-Lite R dropped or changed before it was taken");
+
+  // Clock gating, checked on each unit's own ports rather than on unit_active, so that a
+  // valid left out of the activity terms shows here. No valid may reach a unit whose
+  // enable is low, and no handshake or pulse of its own outputs may happen then, since a
+  // gated unit would miss the one and repeat the other.
+  // verilog_format: off
+  rdma_gated_in_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      fetch_req_valid || load_valid || ptr_req_valid || mark_valid || m_axi_rsp_i.r_valid ||
+      job_start || job_stop |-> gate_en[ev_pkg::GateRdma])
+  else $error("ev_top: a valid reaches ev_rdma with its clock gated");
+  rdma_gated_out_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      (fetch_rsp_valid && fetch_rsp_ready) || load_done_valid || (spad_wr_valid && spad_wr_ready) ||
+      ptr_rsp_valid || (m_axi_req_o.ar_valid && m_axi_rsp_i.ar_ready) ||
+      (m_axi_rsp_i.r_valid && m_axi_req_o.r_ready) |-> gate_en[ev_pkg::GateRdma])
+  else $error("ev_top: an ev_rdma output moves with its clock gated");
+
+  wdma_gated_in_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      write_valid || beat_valid || status_valid || cpl_req_valid || spad_rd_rsp_valid ||
+      ptr_rsp_valid || m_axi_rsp_i.b_valid || job_start || job_stop |-> gate_en[ev_pkg::GateWdma])
+  else $error("ev_top: a valid reaches ev_wdma with its clock gated");
+  wdma_gated_out_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      (cpl_rsp_valid && cpl_rsp_ready) || write_done_valid ||
+      (spad_rd_req_valid && spad_rd_req_ready) || (ptr_req_valid && ptr_req_ready) ||
+      (m_axi_req_o.aw_valid && m_axi_rsp_i.aw_ready) ||
+      (m_axi_req_o.w_valid && m_axi_rsp_i.w_ready) ||
+      (m_axi_rsp_i.b_valid && m_axi_req_o.b_ready) |-> gate_en[ev_pkg::GateWdma])
+  else $error("ev_top: an ev_wdma output moves with its clock gated");
+
+  spad_gated_in_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      spad_req_valid || spad_wr_valid || spad_rd_req_valid |-> gate_en[ev_pkg::GateSpad])
+  else $error("ev_top: a valid reaches ev_spad with its clock gated");
+  spad_gated_out_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      spad_rd_rsp_valid && spad_rd_rsp_ready |-> gate_en[ev_pkg::GateSpad])
+  else $error("ev_top: an ev_spad output moves with its clock gated");
+
+  twid_gated_in_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      twid_req_valid |-> gate_en[ev_pkg::GateTwid])
+  else $error("ev_top: a valid reaches ev_twid with its clock gated");
+
+  xform_gated_in_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      pass_valid |-> gate_en[ev_pkg::GateXform])
+  else $error("ev_top: a valid reaches ev_xform with its clock gated");
+  xform_gated_out_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      pass_done_valid || xf_spad_req_valid || pbuf_req_valid || twid_req_valid ||
+      scale_req_valid || (beat_valid && beat_ready) |-> gate_en[ev_pkg::GateXform])
+  else $error("ev_top: an ev_xform output moves with its clock gated");
+
+  seq_gated_in_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      job_valid || job_abort || load_done_valid || write_done_valid || pass_done_valid ||
+      pbuf_req_valid || loc_pass_valid || kes_pass_valid || loc_done_valid || kes_done_valid
+      |-> gate_en[ev_pkg::GateSeq])
+  else $error("ev_top: a valid reaches ev_seq with its clock gated");
+  seq_gated_out_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      (job_end_valid && job_end_ready) || (load_valid && load_ready) ||
+      (write_valid && write_ready) || (status_valid && status_ready) ||
+      (pass_valid && pass_ready) || (loc_cmd_valid && loc_cmd_ready) ||
+      (kes_cmd_valid && kes_cmd_ready) || (kes_coef_valid && kes_coef_ready) ||
+      loc_pass_done_valid || kes_pass_done_valid || loc_buf_req_valid || kes_buf_req_valid ||
+      job_start || job_stop || fix_clear |-> gate_en[ev_pkg::GateSeq])
+  else $error("ev_top: an ev_seq output moves with its clock gated");
+
+  loc_gated_in_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      loc_cmd_valid || loc_coef_valid || loc_pass_done_valid || loc_buf_req_valid ||
+      scale_req_valid || forney_req_valid |-> gate_en[ev_pkg::GateLoc])
+  else $error("ev_top: a valid reaches ev_loc with its clock gated");
+  loc_gated_out_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      loc_done_valid || (loc_pass_valid && loc_pass_ready) || (mark_valid && mark_ready)
+      |-> gate_en[ev_pkg::GateLoc])
+  else $error("ev_top: an ev_loc output moves with its clock gated");
+
+  kes_gated_in_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      kes_cmd_valid || kes_coef_valid || kes_pass_done_valid || kes_buf_req_valid || kes_stop
+      |-> gate_en[ev_pkg::GateKes])
+  else $error("ev_top: a valid reaches ev_kes with its clock gated");
+  kes_gated_out_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      kes_done_valid || (kes_pass_valid && kes_pass_ready) || (loc_coef_valid && loc_coef_ready)
+      |-> gate_en[ev_pkg::GateKes])
+  else $error("ev_top: an ev_kes output moves with its clock gated");
+
+  fix_gated_in_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      xf_spad_req_valid || pbuf_req_valid || fix_clear |-> gate_en[ev_pkg::GateFix])
+  else $error("ev_top: a valid reaches ev_fix with its clock gated");
+  fix_gated_out_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      spad_req_valid || forney_req_valid |-> gate_en[ev_pkg::GateFix])
+  else $error("ev_top: an ev_fix output moves with its clock gated");
+  // verilog_format: on
 `endif
 
 endmodule
