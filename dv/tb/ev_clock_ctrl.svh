@@ -7,12 +7,16 @@ class ev_clock_ctrl;
   ev_axi_mem mem;
   string name = "qchannel";
 
-  // Idle accept bound of the specification, and our allowances for the rest
+  // Idle accept bound of the specification
   int unsigned accept_limit = 256;
-  int unsigned deny_limit = 256;
-  int unsigned exit_limit = 64;
-  // Cycles after the fall of QREQn before the register readys must be low
-  int unsigned ready_grace = 2;
+  // Cycle counts of the host interface, from the first cycle with QREQn low (or high,
+  // for the exit): the readys fall in cycle 3, a deny shows in cycle 4 to 7, an accept
+  // in cycle 11, and the block runs again with its readys up in cycle 3 after the rise
+  int unsigned ready_cycles = 3;
+  int unsigned deny_first = 4;
+  int unsigned deny_last = 7;
+  int unsigned accept_cycles = 11;
+  int unsigned exit_cycles = 3;
   // Cycles the engine may take to show outstanding AXI4 traffic on QACTIVE
   int unsigned active_lag = 2;
 
@@ -44,7 +48,13 @@ class ev_clock_ctrl;
   protected bit monitor_running;
   protected logic last_qacceptn;
   protected logic last_qdeny;
+  protected logic last_qreqn;
   protected longint unsigned qreqn_low_samples;
+  protected longint unsigned qreqn_high_samples;
+  protected bit readys_at_fall;
+  protected bit lite_valid_after_fall;
+  protected bit quiesced_at_rise;
+  protected bit stopped_at_rise;
   protected int unsigned outstanding_samples;
   protected logic frozen_qacceptn;
   protected logic frozen_qdeny;
@@ -105,7 +115,7 @@ class ev_clock_ctrl;
   // Lowers QREQn and waits for the accept or the deny
   task request(int unsigned limit = 0);
     longint unsigned waited = 0;
-    if (limit == 0) limit = (accept_limit > deny_limit) ? accept_limit : deny_limit;
+    if (limit == 0) limit = accept_limit;
     accepted = 0;
     denied   = 0;
     @(posedge ctrl.clk_i);
@@ -125,6 +135,22 @@ class ev_clock_ctrl;
     answer_cycle = ctrl.cycle;
     if (accepted) accepts++;
     if (denied) denies++;
+    if (accepted && answer_cycle - request_cycle != accept_cycles) begin
+      violation("accept cycles", $sformatf(
+                "accepted %0d cycles after QREQn fell, the count is %0d",
+                answer_cycle - request_cycle,
+                accept_cycles
+                ));
+    end
+    if (denied && (answer_cycle - request_cycle < deny_first ||
+                   answer_cycle - request_cycle > deny_last)) begin
+      violation("deny cycles", $sformatf(
+                "denied %0d cycles after QREQn fell, the count is %0d to %0d",
+                answer_cycle - request_cycle,
+                deny_first,
+                deny_last
+                ));
+    end
     if (!accepted && !denied && ctrl.rst_ni) begin
       ev_tb_log::error(
           name, $sformatf(
@@ -135,6 +161,7 @@ class ev_clock_ctrl;
   // Restarts the clock if it is stopped, raises QREQn and waits for the block to run
   task exit();
     longint unsigned waited = 0;
+    bit quiesced;
     if (stopped) begin
       start_clock();
       wakes++;
@@ -142,15 +169,16 @@ class ev_clock_ctrl;
     end
     @(posedge ctrl.clk_i);
     #(DriveDelay);
+    quiesced   = ctrl.qacceptn === 1'b0 || ctrl.qdeny === 1'b1;
     ctrl.qreqn = 1;
     forever begin
       #(SampleDelay - DriveDelay);
       if (ctrl.qacceptn === 1'b1 && ctrl.qdeny === 1'b0) break;
       if (!ctrl.rst_ni) break;
-      if (++waited > exit_limit) begin
+      if (++waited > 4 * exit_cycles) begin
         ev_tb_log::error(name, $sformatf(
                          "block not running %0d cycles after QREQn rose (qacceptn %b qdeny %b)",
-                         exit_limit,
+                         waited,
                          ctrl.qacceptn,
                          ctrl.qdeny
                          ));
@@ -160,6 +188,11 @@ class ev_clock_ctrl;
       #(DriveDelay);
     end
     exit_cycle = ctrl.cycle;
+    if (quiesced && ctrl.rst_ni && waited != exit_cycles) begin
+      violation("exit cycles", $sformatf(
+                "running again %0d cycles after QREQn rose, the count is %0d", waited, exit_cycles
+                ));
+    end
   endtask
 
   // A whole quiesce. After an accept the clock stops for hold cycles, or until
@@ -223,7 +256,12 @@ class ev_clock_ctrl;
     if (!ctrl.rst_ni) begin
       last_qacceptn = 1'b0;
       last_qdeny = 1'b0;
+      last_qreqn = 1'bx;
       qreqn_low_samples = 0;
+      qreqn_high_samples = 0;
+      readys_at_fall = 0;
+      quiesced_at_rise = 0;
+      stopped_at_rise = 0;
       outstanding_samples = 0;
       return;
     end
@@ -246,11 +284,42 @@ class ev_clock_ctrl;
       violation("deny dropped early", "qdeny_o fell while qreqn_i is low");
     end
 
-    // Register readys low from shortly after the fall of QREQn until the block runs again
+    // Register readys low from cycle 3 after the fall of QREQn until cycle 3 after its
+    // rise. A ready that was high at the fall stays high through cycle 2 unless an access
+    // arrives, and after an accept every ready is high in cycle 3 after the rise.
     qreqn_low_samples = ctrl.qreqn ? 0 : qreqn_low_samples + 1;
+    qreqn_high_samples = ctrl.qreqn ? qreqn_high_samples + 1 : 0;
     readys = lite_if.rsp.aw_ready || lite_if.rsp.w_ready || lite_if.rsp.ar_ready;
-    held = qreqn_low_samples > ready_grace || (ctrl.qacceptn === 1'b0 && !ctrl.qreqn) ||
-        ctrl.qdeny === 1'b1 || stopped;
+    if (ctrl.qreqn === 1'b0 && last_qreqn === 1'b1) begin
+      readys_at_fall = lite_if.rsp.aw_ready && lite_if.rsp.w_ready && lite_if.rsp.ar_ready;
+      lite_valid_after_fall = 0;
+    end
+    if (ctrl.qreqn === 1'b1 && last_qreqn === 1'b0) begin
+      quiesced_at_rise = ctrl.qacceptn === 1'b0 || ctrl.qdeny === 1'b1;
+      stopped_at_rise  = ctrl.qacceptn === 1'b0;
+    end
+    if (qreqn_low_samples == ready_cycles && readys_at_fall && !lite_valid_after_fall &&
+        !(lite_if.rsp.aw_ready && lite_if.rsp.w_ready && lite_if.rsp.ar_ready)) begin
+      violation("readys early", $sformatf(
+                "a register ready low %0d cycles after QREQn fell, the count is %0d",
+                qreqn_low_samples - 1,
+                ready_cycles
+                ));
+    end
+    if (qreqn_low_samples >= 1 && qreqn_low_samples < ready_cycles) begin
+      lite_valid_after_fall |= lite_if.req.aw_valid || lite_if.req.w_valid || lite_if.req.ar_valid;
+    end
+    if (stopped_at_rise && qreqn_high_samples == exit_cycles + 1 &&
+        !(lite_if.rsp.aw_ready && lite_if.rsp.w_ready && lite_if.rsp.ar_ready)) begin
+      violation("readys late", $sformatf(
+                "a register ready still low %0d cycles after QREQn rose, the count is %0d",
+                exit_cycles,
+                exit_cycles
+                ));
+    end
+    held = qreqn_low_samples > ready_cycles ||
+        (quiesced_at_rise && qreqn_high_samples >= 1 && qreqn_high_samples <= exit_cycles) ||
+        stopped;
     if (held && readys) begin
       violation("readys low", $sformatf(
                 "register ready high during a quiesce (awready %b wready %b arready %b, qreqn %b qacceptn %b qdeny %b)",
@@ -303,5 +372,6 @@ class ev_clock_ctrl;
 
     last_qacceptn = ctrl.qacceptn;
     last_qdeny = ctrl.qdeny;
+    last_qreqn = ctrl.qreqn;
   endfunction
 endclass

@@ -174,12 +174,16 @@ endclass
 // Every datapath enable low within 64 cycles of idle, high while its unit has
 // work, and ENCODE results unchanged with gating on
 class ev_test_power_idle_gating extends ev_test_power_base;
-  // The enables may lag the last write response by the few cycles in which the
-  // completion is counted
-  int unsigned idle_limit = 64 + 4;
+  // Every enable falls in the 64th cycle after the last cycle in which a unit was
+  // active. After a job's record that is the cycle after the record's write response,
+  // in which ev_wdma passes the response to ev_csr.
+  int unsigned idle_cycles = 64;
+  int unsigned response_idle_cycles = 65;
   int unsigned watch_cycles = 600;
 
   protected bit watching;
+  protected longint unsigned last_active_cycle;
+  protected longint unsigned last_response_cycle;
   protected longint unsigned job_cycles;
   protected longint unsigned high_cycles[ev_pkg::NumGates];
   protected int unsigned misses[ev_pkg::NumGates];
@@ -224,10 +228,12 @@ class ev_test_power_idle_gating extends ev_test_power_base;
       if (env.axi.rsp.b_valid && !env.ctrl.gate_en[ev_pkg::GateWdma]) begin
         miss(ev_pkg::GateWdma, "a write response is presented");
       end
+      if (env.axi.rsp.b_valid && env.axi.req.b_ready) last_response_cycle = env.ctrl.cycle;
       if (env.ctrl.activity_probes_present) begin
         for (int g = 0; g < ev_pkg::NumGates; g++) begin
           if (env.ctrl.unit_active[g] && !env.ctrl.gate_en[g]) miss(g, "its unit is active");
         end
+        if (env.ctrl.unit_active != '0) last_active_cycle = env.ctrl.cycle;
       end
       if (watching) begin
         job_cycles++;
@@ -267,11 +273,12 @@ class ev_test_power_idle_gating extends ev_test_power_base;
     mem.b_valid_percent  = saved[4];
   endtask
 
-  // From the cycle both buses fall quiet, every enable must be low within the
-  // limit and stay low
+  // Once both buses are quiet, every enable must fall exactly response_idle_cycles after
+  // the last write response and 64 cycles after the last unit activity, and stay low
   task check_idle(string when);
     longint unsigned idle_start;
-    longint unsigned first_low = 0;
+    longint unsigned response_to_low = 0;
+    longint unsigned active_to_low = 0;
     bit low_seen = 0;
     bit late_reported = 0;
     bit pulse_reported = 0;
@@ -287,8 +294,9 @@ class ev_test_power_idle_gating extends ev_test_power_base;
         break;
       end
       if (env.ctrl.gate_en == '0 && !low_seen) begin
-        low_seen  = 1;
-        first_low = env.ctrl.cycle - idle_start;
+        low_seen = 1;
+        response_to_low = env.ctrl.cycle - last_response_cycle;
+        active_to_low = env.ctrl.cycle - last_active_cycle;
       end
       if (env.ctrl.gate_en != '0 && low_seen && !pulse_reported) begin
         pulse_reported = 1;
@@ -299,13 +307,14 @@ class ev_test_power_idle_gating extends ev_test_power_base;
                          env.ctrl.cycle - idle_start
                          ));
       end
-      if (env.ctrl.cycle - idle_start > idle_limit && env.ctrl.gate_en != '0 && !late_reported) begin
+      if (env.ctrl.cycle - last_response_cycle > response_idle_cycles &&
+          env.ctrl.gate_en != '0 && !late_reported) begin
         late_reported = 1;
         ev_tb_log::error(name, $sformatf(
-                         "%s: enables 0x%03h still high %0d cycles after the last transfer",
+                         "%s: enables 0x%03h still high %0d cycles after the last write response",
                          when,
                          env.ctrl.gate_en,
-                         env.ctrl.cycle - idle_start
+                         env.ctrl.cycle - last_response_cycle
                          ));
       end
       if (c > 32 && env.ctrl.qactive !== 1'b0 && !active_reported) begin
@@ -313,14 +322,30 @@ class ev_test_power_idle_gating extends ev_test_power_base;
         ev_tb_log::error(name, $sformatf("%s: qactive_o high with the block idle", when));
       end
     end
-    if (low_seen)
-      $display("MEASURE %s: idle to every enable low = %0d cycles (target <= 64)", when, first_low);
-    else
-      $display(
-          "MEASURE %s: idle to every enable low = never within %0d cycles MISSED",
-          when,
-          watch_cycles
-      );
+    if (!low_seen) begin
+      $display("MEASURE %s: idle to every enable low = never within %0d cycles MISSED", when,
+               watch_cycles);
+      return;
+    end
+    $display(
+        "MEASURE %s: every enable low %0d cycles after the last unit activity (target %0d), %0d after the last write response (count %0d)",
+        when, active_to_low, idle_cycles, response_to_low, response_idle_cycles);
+    if (response_to_low != response_idle_cycles) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s: every enable low %0d cycles after the last write response, the count is %0d",
+                       when,
+                       response_to_low,
+                       response_idle_cycles
+                       ));
+    end
+    if (env.ctrl.activity_probes_present && active_to_low != idle_cycles) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s: every enable low %0d cycles after the last unit activity, the count is %0d",
+                       when,
+                       active_to_low,
+                       idle_cycles
+                       ));
+    end
   endtask
 
   virtual task body();
@@ -412,8 +437,9 @@ class ev_test_power_idle_gating extends ev_test_power_base;
   endtask
 endclass
 
-// Idle quiesce: accepted within 256 cycles, clock stopped for a random time,
-// state kept, then jobs run
+// Idle quiesce: accepted after exactly the count of the host interface (within the
+// 256 cycles of the specification), clock stopped for a random time, state kept,
+// then jobs run
 class ev_test_power_quiesce extends ev_test_power_base;
   int unsigned rounds = 6;
 
@@ -445,10 +471,10 @@ class ev_test_power_quiesce extends ev_test_power_base;
       if (qc.accepted) begin
         longint unsigned latency = qc.answer_cycle - qc.request_cycle;
         if (latency > worst) worst = latency;
-        if (latency > qc.accept_limit) begin
+        if (latency != qc.accept_cycles || latency > qc.accept_limit) begin
           ev_tb_log::error(
               name, $sformatf(
-              "idle quiesce accepted after %0d cycles, the bound is %0d", latency, qc.accept_limit
+              "idle quiesce accepted after %0d cycles, the count is %0d", latency, qc.accept_cycles
               ));
         end
       end
@@ -609,10 +635,18 @@ class ev_test_power_deny extends ev_test_power_base;
     host.cq_lg = 2;
   endfunction
 
+  // The work is there when QREQn falls, so the deny shows at the first count
   task expect_deny(string what, int unsigned hold_low = 0);
     qc.request();
     if (!qc.denied) begin
       ev_tb_log::error(name, $sformatf("%s: request %s", what, qc.answer()));
+    end else if (qc.answer_cycle - qc.request_cycle != qc.deny_first) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s: denied %0d cycles after QREQn fell, the count is %0d",
+                       what,
+                       qc.answer_cycle - qc.request_cycle,
+                       qc.deny_first
+                       ));
     end
     env.wait_cycles(hold_low);
     if (qc.denied && env.ctrl.qdeny !== 1'b1) begin
@@ -924,8 +958,12 @@ class ev_test_power_reset extends ev_test_power_base;
 
   // Releases reset with the clock running and presents a register write in the
   // first cycle after reset. Edges are counted from the one at which rst_ni is
-  // first seen high; the block leaves reset at the second.
+  // first seen high; the block leaves reset at the second. With qreqn_i high, the
+  // synchronizer passes it at the fourth, QACCEPTn rises at the fifth and the write
+  // is taken at the sixth.
   task release_with_write(bit [31:0] addr, bit [31:0] data, bit expect_running);
+    localparam int unsigned RunEdge = 5;
+    localparam int unsigned AcceptEdge = 6;
     int unsigned edge_count = 0;
     int unsigned accepted_edge = 0;
     bit aw_done = 0;
@@ -953,9 +991,12 @@ class ev_test_power_reset extends ev_test_power_base;
       env.lite_if.req.aw_valid = !aw_done;
       env.lite_if.req.w_valid  = !w_done;
       #(SampleDelay - DriveDelay);
-      if (edge_count == 3 && expect_running && env.ctrl.qacceptn !== 1'b1) begin
-        ev_tb_log::error(name,
-                         "qacceptn_o not high in the first cycle after reset with qreqn_i high");
+      if (expect_running && env.ctrl.qacceptn !== 1'(edge_count >= RunEdge)) begin
+        ev_tb_log::error(name, $sformatf(
+                         "qacceptn_o %b after edge %0d of the exit from reset with qreqn_i high",
+                         env.ctrl.qacceptn,
+                         edge_count
+                         ));
       end
       if (!exited && (env.ctrl.qacceptn !== 1'b0 || env.ctrl.qdeny !== 1'b0)) begin
         ev_tb_log::error(name, $sformatf(
@@ -992,10 +1033,12 @@ class ev_test_power_reset extends ev_test_power_base;
       end
       #(DriveDelay);
     end
-    if (expect_running && accepted_edge > 4) begin
-      ev_tb_log::error(
-          name, $sformatf(
-          "write presented in the first cycle after reset accepted at edge %0d", accepted_edge));
+    if (expect_running && accepted_edge != AcceptEdge) begin
+      ev_tb_log::error(name, $sformatf(
+                       "write presented in the first cycle after reset accepted at edge %0d, not %0d",
+                       accepted_edge,
+                       AcceptEdge
+                       ));
     end
     env.lite_if.req.aw_valid = 0;
     env.lite_if.req.w_valid = 0;
