@@ -27,6 +27,10 @@ class ev_job;
   // Expected outcome, filled by the job model
   ev_job_expect prediction;
 
+  // The stripe before erasure in code position order, when the test built it. The model
+  // then takes a RECOVER's output from it instead of decoding.
+  ev_stripe_t known_stripe;
+
   // What the scoreboard saw of the job
   bit started;
   bit shard_write_issued;

@@ -286,8 +286,13 @@ class ev_job_model;
       load[i] = !erased[i];
       erased_position[job.position_of(i)] = erased[i];
     end
-    load_stripe(job, code, addr, load, shards);
-    void'(code.recover_stripe(shards, erased_position));
+    if (job.known_stripe.size() == job.n) begin
+      shards = job.known_stripe;
+      count_recover(code, erased_position, shards);
+    end else begin
+      load_stripe(job, code, addr, load, shards);
+      void'(code.recover_stripe(shards, erased_position));
+    end
     foreach (erased[i]) begin
       if (erased[i]) begin
         expect_shard(job, addr, shards, i);
@@ -298,6 +303,22 @@ class ev_job_model;
     end
     job.prediction.bad_count = 16'(ev_repair::count_of(erased));
     mark_inputs(job, addr, load);
+  endfunction
+
+  // Butterflies of a RECOVER without running it: the locator, then one column, since
+  // every column costs the same whatever its data (the count proof checks this)
+  protected function void count_recover(ev_code code, bit erased_position[],
+                                        const ref ev_stripe_t shards);
+    ev_vec_t column = code.column_of(shards, 0);
+    longint unsigned columns = shards[0].size();
+    longint unsigned butterflies;
+    longint unsigned xor_butterflies;
+    code.set_erasures(erased_position);
+    butterflies = fft.butterflies;
+    xor_butterflies = fft.xor_butterflies;
+    void'(code.recover_column(column));
+    fft.butterflies += (fft.butterflies - butterflies) * (columns - 1);
+    fft.xor_butterflies += (fft.xor_butterflies - xor_butterflies) * (columns - 1);
   endfunction
 
   protected function void predict_repair(ev_job job, ev_code code, const ref bit [63:0] addr[],

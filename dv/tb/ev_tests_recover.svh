@@ -434,11 +434,13 @@ class ev_test_recover_refill extends ev_decode_test;
   endtask
 endclass
 
-// RECOVER (4096, 2048) with chunk 0 erased and 4 KiB shards, against the bound
+// RECOVER (4096, 2048) with chunk 0 erased and 4 KiB shards, against the bound. The
+// stripe is built from a few encoded columns, so the model neither encodes nor decodes it.
 class ev_test_recover_perf extends ev_decode_test;
   // Model bound for this workload, printed by make model-count
   localparam real BoundCycles = 5_788_288.0;
   localparam real Target = 1.3;
+  localparam int unsigned BaseColumns = 8;
 
   function new(ev_env env);
     super.new(env, "recover_perf", ev_pkg::OpRecover);
@@ -450,13 +452,47 @@ class ev_test_recover_perf extends ev_decode_test;
     mem.set_backpressure(100);
   endfunction
 
+  // Every column of the stripe is one of a few encoded columns times its own nonzero
+  // factor. The code is linear, so each column is a codeword, and since no chunk of a
+  // base column is zero, no chunk of the stripe is. The stripe is kept in the job as the
+  // RECOVER result.
+  function void scaled_stripe(ev_job job);
+    ev_code code = model.code_for(job.n, job.k());
+    int unsigned symbols = model.shard_symbols(job);
+    ev_vec_t bases[BaseColumns];
+    foreach (bases[b]) begin
+      ev_vec_t data = new[job.k()];
+      foreach (data[i]) data[i] = ev_sym_t'($urandom_range(model.gf.order, 1));
+      bases[b] = code.encode(data);
+      for (int unsigned c = 0; c < code.chunks; c++) begin
+        bit live = 0;
+        for (int unsigned i = c * job.t(); i < (c + 1) * job.t() && i < job.n; i++) begin
+          live |= bases[b][i] != 0;
+        end
+        if (!live) ev_tb_log::error(name, $sformatf("base column %0d has chunk %0d zero", b, c));
+      end
+    end
+    job.known_stripe = code.new_stripe(symbols);
+    for (int unsigned p = 0; p < symbols; p++) begin
+      ev_sym_t factor = ev_sym_t'($urandom_range(model.gf.order, 1));
+      for (int unsigned position = 0; position < job.n; position++) begin
+        job.known_stripe[position][p] = model.gf.mul(bases[p%BaseColumns][position], factor);
+      end
+    end
+    foreach (job.shard_addr[i]) begin
+      model.write_shard(job.shard_addr[i], job.known_stripe[job.position_of(i)]);
+    end
+  endfunction
+
   virtual task body();
     ev_job job;
     longint unsigned start;
     real bound;
     real ratio;
     start_host();
-    job = stripe_job("recover_4096", ev_pkg::OpRecover, 4096, 11, 4096);
+    job = host.new_job("recover_4096", ev_pkg::OpRecover, 4096, 11, 4096);
+    host.place_job(job, 0);
+    scaled_stripe(job);
     erase_random(job, 2048, PlaceParity);
     if (!built) begin
       host.submit(job, 0);
