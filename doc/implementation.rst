@@ -659,6 +659,13 @@ reference model at work for the first 100 seconds or so (GF multiplies, FFT laye
 the map of expected bytes), and after that the evaluation of the engine itself, not the
 testbench. The engine build followed by this run is the longest chain.
 
+The test now builds its stripe from eight encoded columns, each column of the stripe
+one of them times a nonzero factor of its own. The code is linear, so every column is a
+codeword, and the RECOVER result is the stripe as it was before the parity was erased.
+The model therefore neither encodes nor decodes the stripe. It decodes one column for
+the butterfly count, since every column costs the same. The map of expected bytes and
+the codeword check of every written column remain.
+
 The following changes cut the CPU time and shorten the chain:
 
 * ``make ci`` starts the engine build first, on every core (``TB_BUILD_JOBS``), then the

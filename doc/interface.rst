@@ -46,7 +46,7 @@ Ports
      - One level interrupt per queue, high while the queue has an enabled cause.
    * - ``qreqn_i``
      - in
-     - Q-channel quiesce request, active low.
+     - Q-channel quiesce request, active low. May be asynchronous to ``clk_i``.
    * - ``qacceptn_o``
      - out
      - Q-channel accept, active low.
@@ -57,7 +57,8 @@ Ports
      - out
      - Q-channel activity hint.
 
-Inputs are sampled on the rising edge of ``clk_i``.
+Inputs are sampled on the rising edge of ``clk_i``. The exceptions are ``rst_ni`` and
+``qreqn_i``, which pass two-flop synchronizers.
 
 Memory transactions
 -------------------
@@ -1040,7 +1041,9 @@ stood when the job stopped, and an error index of 0xFFFF.
 Quiesce
 -------
 
-The Q-channel follows the AMBA low-power interface and is synchronous to ``clk_i``.
+The Q-channel follows the AMBA low-power interface. ``qreqn_i`` may come from the
+clock domain of the power controller. It passes a two-flop synchronizer, so the block
+sees each of its edges two cycles late. ``qacceptn_o`` and ``qdeny_o`` come from flops.
 ``qactive_o`` is a level: it is high while any ring has runnable work (queue enabled,
 ring not empty, a completion slot free, ``CTRL.ENABLE`` set and no global halt),
 while any job, descriptor fetch or AXI4 transaction is outstanding, while a datapath
@@ -1050,28 +1053,60 @@ the clock is stopped.
 
 A quiesce goes through these steps, as seen from the host:
 
-1. ``qreqn_i`` falls. From that cycle the block dispatches no job and starts no
-   descriptor fetch, and from the next cycle AWREADY, WREADY and ARREADY are low. An
-   access whose address was taken before then is answered normally, and since it is
-   pending, the request is denied.
+1. ``qreqn_i`` falls. Two cycles later the block stops dispatching jobs and starting
+   descriptor fetches, and one cycle after that AWREADY, WREADY and ARREADY are low.
+   An access whose address was taken before then is answered normally, and since it
+   is pending, the request is denied.
 2. For the next four cycles the block looks for work. It denies (``qdeny_o`` high)
    when any ring has runnable work, when any job, fetch or AXI4 transaction is
    outstanding, when a datapath unit is busy, or when any AXI4-Lite access is
    pending, meaning a VALID input is high or a response has not yet been accepted.
 3. Otherwise it raises every coalesced completion interrupt whose ``Q_PENDING`` is
    not zero, as a flush does (see Interrupts), and then accepts (``qacceptn_o`` low).
-   The interrupt lines have their new values before the accept. An idle block
-   accepts nine cycles after ``qreqn_i`` falls, within the limit of 256.
+   The interrupt lines have their new values before the accept.
 4. After the accept the clock may be stopped. Every register, ring pointer, ring
    configuration, coalescing count, timer and interrupt cause is kept, and
    ``irq_o`` holds its value.
-5. When ``qreqn_i`` rises the readys return in the next cycle, ``qacceptn_o`` rises
-   in the next cycle, and dispatch and fetch resume.
+5. When ``qreqn_i`` rises, dispatch and fetch resume two cycles later, and the readys
+   return and ``qacceptn_o`` rises in the cycle after that.
+
+The cycle counts are exact. Cycle 0 is the first cycle in which ``qreqn_i`` is low,
+that is, the cycle that ends with the first rising edge of ``clk_i`` to sample it low.
+For the exit, cycle 0 is the first cycle in which it is high. An edge of ``qreqn_i``
+that is asynchronous to ``clk_i`` and misses the setup time of the first flop may be
+seen one cycle later, which moves every later count by one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Cycle
+   * - No job dispatched and no descriptor fetch started, from
+     - 2
+   * - AWREADY, WREADY and ARREADY low, from
+     - 3
+   * - Cycles in which work is looked for
+     - 3 to 6
+   * - ``qdeny_o`` high, in the cycle after the first of cycles 3 to 6 with work
+     - 4 to 7
+   * - ``qacceptn_o`` low, when no work was seen
+     - 11
+   * - After ``qreqn_i`` rises: dispatch and fetch resume
+     - 2
+   * - After ``qreqn_i`` rises: ``qacceptn_o`` high or ``qdeny_o`` low, and the
+       readys high again
+     - 3
+
+An idle block therefore accepts 11 cycles after ``qreqn_i`` falls, within the limit of
+256. A ready that is already low at cycle 3, because its port holds an access, stays
+low. After an accept all three readys are high at cycle 3 of the exit. After a deny a
+ready whose access is still pending stays low until that access is answered.
 
 After a deny the block stays in the denied state, with the readys low and nothing
 dispatched, until ``qreqn_i`` rises. A job that was running goes on to its completion
-meanwhile. When ``qreqn_i`` rises the block drops ``qdeny_o`` in the next cycle and
-runs again.
+meanwhile. When ``qreqn_i`` rises the block drops ``qdeny_o`` at cycle 3, as in the
+table, and runs again.
 
 A doorbell (a ``Q_TAIL`` write) while quiesced is held off by AWREADY, which stays
 low. Its AWVALID raises ``qactive_o`` at once, without a clock edge, which asks the
@@ -1092,11 +1127,14 @@ outstanding is not supported. The testbench resets its memory model with the eng
 synchronizer, so the block leaves reset on the second rising edge of ``clk_i`` after
 ``rst_ni`` rises. During reset no port accepts a transfer, every VALID and READY
 output is low, ``irq_o`` is 0, ``qacceptn_o`` and ``qdeny_o`` are low and
-``qactive_o`` is low. The block leaves reset in the Q-channel state given by
-``qreqn_i``: stopped when it is low, and otherwise it raises ``qacceptn_o`` in the
-first cycle after reset and runs. An AXI4-Lite access presented in the first cycle
-after reset is held by its VALID and accepted within four cycles, counted from the
-rising edge of ``clk_i`` at which ``rst_ni`` is first seen high.
+``qactive_o`` is low. The synchronizer of ``qreqn_i`` is reset low, so the block leaves
+reset stopped and then follows ``qreqn_i`` as it would after a quiesce. Counted from
+the rising edge of ``clk_i`` at which ``rst_ni`` is first seen high, the block leaves
+reset at the second edge and the synchronizer passes ``qreqn_i`` at the fourth. If
+``qreqn_i`` is high, ``qacceptn_o`` rises at the fifth edge and the block runs. An
+AXI4-Lite access presented in the first cycle after reset is held by its VALID and
+accepted at the sixth edge. If ``qreqn_i`` is low the block stays stopped until it
+rises.
 
 A reset returns every register to the reset value in the tables. In particular all
 queues are disabled with head and tail at 0, the completion ring indices are 0 with

@@ -230,9 +230,11 @@ Its monitor checks every cycle of every power test:
 
 * QACCEPTn and QDENY follow the four-phase handshake of the Q-channel and are never
   asserted together.
-* AWREADY, WREADY and ARREADY are low from the second cycle after QREQn falls until
-  the block runs again (QACCEPTn high after an accept, QDENY low after a deny). The
-  host interface gives no cycle count for the first edge, so we allow two.
+* The cycle counts of the host interface hold exactly. AWREADY, WREADY and ARREADY are
+  low from cycle 3 after QREQn falls until cycle 3 after it rises, and a ready that
+  was high when QREQn fell is still high in cycle 2 unless an access arrived. Every
+  accept comes in cycle 11 and every deny in cycle 4 to 7. On the exit QACCEPTn rises,
+  or QDENY falls, in cycle 3, and after an accept all three readys are high then.
 * QACTIVE is high in every cycle in which AWVALID or ARVALID is high, and no later
   than two cycles after an AXI4 transaction becomes outstanding.
 * While the clock is stopped nothing moves. QACCEPTn, QDENY and ``irq_o`` keep their
@@ -242,6 +244,12 @@ Its monitor checks every cycle of every power test:
 The clock enables are read from the nets that feed ev_pwr in ev_top, ``gate_en`` and
 ``unit_active``, both indexed by ``ev_pkg::gate_e``. tb.mk builds each probe only when
 its net is declared in ev_top, and a test that needs a missing probe fails.
+
+Beside these, concurrent assertions at the end of ev_top check each gated unit on its
+own ports, without ``unit_active``. No valid toward the unit (a command, request,
+response, pulse or AXI4 response) may be high while its enable is low, and neither may
+a handshake on one of its outputs or a pulse that it sends, because a gated unit would
+miss the first and repeat the second. They are on in every top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -258,16 +266,18 @@ its net is declared in ev_top, and a test that needs a missing probe fails.
        with ``test_en_i`` high. In
        every cycle an enable must be high while its unit is active, and the ev_rdma
        and ev_wdma enables while reads or writes are outstanding or read data or a
-       write response is presented. Once both buses are quiet, every enable must be
-       low within 68 cycles (the 64 of the budget plus four in which the completion
-       is counted after its write response) and stay low for 600, and QACTIVE must be
-       low from 32 cycles on.
+       write response is presented. Once both buses are quiet, every enable must fall
+       exactly 64 cycles after the last cycle in which a unit was active and exactly
+       65 cycles after the write response of the last record (ev_wdma hands the
+       response to ev_csr in the cycle after it), and stay low for 600, and QACTIVE
+       must be low from 32 cycles on.
        Prints the share of job cycles in which each enable was high.
      -
    * - ``power_quiesce``
      - An idle block with one completion left unserviced, so that ``irq_o[2]`` is
-       high. Six requests, each accepted within 256 cycles and never denied, with the
-       clock stopped for 1 to 4,000 cycles and QACTIVE low throughout. Every global
+       high. Six requests, each accepted exactly 11 cycles after QREQn falls (within
+       the 256 of the specification) and never denied, with the clock stopped for 1
+       to 4,000 cycles and QACTIVE low throughout. Every global
        and queue register must read the same after each exit, and jobs run
        afterwards. Prints the worst accept latency.
      -
@@ -280,9 +290,9 @@ its net is declared in ev_top, and a test that needs a missing probe fails.
        doorbell at a random time after the stop.
      - doorbell during quiesce; register write accepted by a stopped clock
    * - ``power_deny``
-     - Requests that must be denied: 0 to 3 cycles after a doorbell's response, with
-       a job running on far memory, and with a register read or write response not
-       yet accepted. With jobs rung on two queues and the request denied, the second
+     - Requests that must be denied, each exactly 4 cycles after QREQn falls: 0 to 3
+       cycles after a doorbell's response, with a job running on far memory, and with
+       a register read or write response not yet accepted. With jobs rung on two queues and the request denied, the second
        job must not be dispatched while QREQn stays low. With the completion ring full
        and two descriptors prefetched the request must be accepted, since no ring has
        runnable work.
@@ -306,8 +316,8 @@ its net is declared in ev_top, and a test that needs a missing probe fails.
        with QREQn high or low. A register write is presented in the first cycle after
        reset. With QREQn low the block must stay stopped (QACCEPTn, QDENY and the
        readys low, QACTIVE high for the write) and take the write after the exit. With
-       QREQn high QACCEPTn must be high at the third edge after release and the write
-       accepted within four. Reset values are checked and a job runs after each reset.
+       QREQn high QACCEPTn must rise at the fifth edge after release and the write be
+       accepted at the sixth. Reset values are checked and a job runs after each reset.
      -
    * - ``host_small_jobs``
      - (16, 8) ENCODE jobs with 64-byte shards, all rung at once: 96 on one queue and
@@ -650,9 +660,10 @@ is above 1.3. At the target the run is about 7.5 million cycles, so it has a
 time-out of 3,600 s instead of the usual 900 s. It stays in the known-failures list
 until it passes.
 
-``power_idle_gating`` prints the cycles from idle to every enable low and
-``power_quiesce`` the worst idle accept latency, against the budgets of 64 and 256
-cycles. Both are rules of the host interface, so a miss also fails the test.
+``power_idle_gating`` prints the cycles from the last unit activity to every enable
+low and ``power_quiesce`` the worst idle accept latency, against the budgets of 64 and
+256 cycles. Both are checked against their exact counts (64, and 11 from the host
+interface), so a miss also fails the test.
 ``host_small_jobs`` prints small-job throughput in jobs per 1,000 cycles, and
 ``host_write_out`` the write beats per cycle and the burst lengths of the
 ``encode_perf`` workload. These two have no target. They pass or fail on correctness
@@ -935,9 +946,9 @@ Not covered yet
 * The power tests read the clock enables, not the gated clocks, so a clock gate
   that ignores its enable or ``test_en_i`` is not caught at the top level. The test
   with ``test_en_i`` high checks only that the job still runs.
-* Whether each enable is high while its unit has work is checked against
-  ``unit_active``, which is built inside ev_top. A unit whose activity is missing
-  from that net is caught only when the job's result or its bus traffic goes wrong.
+* The gating assertions of ev_top list the valids of each unit's ports by hand, so a
+  new port must be added to them too. Level inputs (``array_half``, the bad-row maps,
+  ``fix_cfg``) are not checked against the enables.
 * ``recover_abort`` and ``recover_reset`` time their stop "while a tile is computed"
   from the bus alone: every input beat has arrived, no write has been issued, and a
   fixed number of cycles has passed, so they do not prove what the engine was doing

@@ -6,7 +6,8 @@ It runs on the free clock next to ev_csr. Each unit's clock runs while the unit 
 work and for a short while after, so a unit that the running job does not touch
 (ev_kes and ev_loc during ENCODE) stays gated for the whole job. A quiesce request
 closes the register port, looks for outstanding work, and then denies it or flushes
-the coalesced interrupts and accepts.
+the coalesced interrupts and accepts. ``qreqn_i`` may come from another clock domain,
+so it passes a two-flop synchronizer (``ev_sync``) before anything reads it.
 
 Ports
 -----
@@ -49,8 +50,8 @@ Ports
      - To ev_csr: raise every pending coalesced completion interrupt.
    * - ``qreqn_i``, ``qacceptn_o``, ``qdeny_o``, ``qactive_o``
      - in, out
-     - Q-channel of the AMBA low-power interface. ``qreqn_i`` must be synchronous to
-       ``clk_i``. A controller in another clock domain synchronizes it first.
+     - Q-channel of the AMBA low-power interface. ``qreqn_i`` may be asynchronous to
+       ``clk_i``.
 
 Clock enables
 -------------
@@ -90,7 +91,10 @@ it.
 Quiesce
 -------
 
-The Q-channel has five states. The outputs are registered, so they never glitch.
+The state machine reads ``qreqn_i`` only through the synchronizer, whose two flops
+are reset low, so it sees every edge of ``qreqn_i`` two cycles after it happens. Below,
+"QREQn" is that synchronized copy. The Q-channel has five states. The outputs are
+registered, so they never glitch.
 
 .. list-table::
    :header-rows: 1
@@ -104,8 +108,8 @@ The Q-channel has five states. The outputs are registered, so they never glitch.
    * - Run
      - 1
      - 0
-     - !qreqn_i
-     - ``qreqn_i`` is low: to Settle.
+     - !QREQn
+     - QREQn is low: to Settle.
    * - Settle
      - 1
      - 0
@@ -119,18 +123,19 @@ The Q-channel has five states. The outputs are registered, so they never glitch.
    * - Stopped
      - 0
      - 0
-     - !qreqn_i
-     - ``qreqn_i`` is high: to Run.
+     - !QREQn
+     - QREQn is high: to Run.
    * - Denied
      - 1
      - 1
-     - !qreqn_i
-     - ``qreqn_i`` is high: to Run.
+     - !QREQn
+     - QREQn is high: to Run.
 
 Work means any of ``csr_runnable_i``, ``csr_busy_i``, ``csr_axil_pending_i``, the raw
 AWVALID and ARVALID, ``axi_outstanding_i`` or any ``unit_active_i`` bit. The hold
-follows ``qreqn_i`` combinationally, so ev_csr stops dispatching and fetching in the
-first cycle that ``qreqn_i`` is low and its registered readys are low one cycle later.
+follows QREQn combinationally, so ev_csr stops dispatching and fetching in the first
+cycle that QREQn is low, two cycles after ``qreqn_i`` fell, and its registered readys
+are low one cycle later.
 An AXI4-Lite handshake can still complete in that first cycle. Its VALID was high,
 which is work, and the access stays pending until its response is taken. The same
 holds for a job dispatched in the cycle before the hold. ev_csr's busy output is
@@ -141,14 +146,17 @@ request arrived.
 In Flush, ``csr_irq_flush_o`` is high for four cycles. ev_csr raises every coalesced
 cause with a nonzero ``Q_PENDING`` in the first of them, and the interrupt lines
 follow within two cycles, so they are settled when ``qacceptn_o`` falls. An idle
-request is accepted nine cycles after the first cycle with ``qreqn_i`` low (one Run
-cycle, four Settle, four Flush), against the limit of 256.
+request is accepted 11 cycles after the first cycle with ``qreqn_i`` low (two in the
+synchronizer, one Run cycle, four Settle, four Flush), against the limit of 256. A deny
+shows 4 to 7 cycles after it, and on the exit ``qacceptn_o`` rises, or ``qdeny_o``
+falls, three cycles after ``qreqn_i`` rises. These are the counts of the host
+interface.
 
 Work that appears during Flush does not turn the accept into a deny. Only the raw
 AWVALID and ARVALID can appear then, because the readys are low, and they raise
 ``qactive_o``, so the controller wakes the block again at once. A deny stays until
-``qreqn_i`` rises. The block then drops ``qdeny_o`` in the next cycle and runs. The
-exit from Stopped works the same way with ``qacceptn_o``.
+QREQn rises. The block then drops ``qdeny_o`` in the next cycle and runs. The exit
+from Stopped works the same way with ``qacceptn_o``.
 
 ``qactive_o`` is the same OR of work, masked only by reset. It has no flop, because
 while the clock is stopped every registered term is frozen. ev_csr's runnable and busy
@@ -167,17 +175,20 @@ gates. Otherwise a gated unit would see no edge in reset, and a ``$past`` or
 ``$changed`` in its assertions would compare its first edge after reset with values
 from before it. The enables fall with the reset, since the counters start at zero.
 
-If ``qreqn_i`` is high in the first cycle after reset, ``csr_hold_o`` is already low
-in that cycle and ``qacceptn_o`` rises at the next edge. Otherwise the block stays stopped, with the hold on, until
-``qreqn_i`` rises. A reset during Settle, Flush, Stopped or Denied behaves the same
-way. A quiesce resets nothing, so ev_csr keeps every register through it.
+The synchronizer comes out of reset low, so the block sees ``qreqn_i`` from the third
+cycle after reset. If it is high then, ``csr_hold_o`` falls in that cycle and
+``qacceptn_o`` rises at the next edge. Otherwise the block stays stopped, with the hold
+on, until ``qreqn_i`` rises. A reset during Settle, Flush, Stopped or Denied behaves the
+same way. A quiesce resets nothing, so ev_csr keeps every register through it.
 
 Verification
 ------------
 
 ``make pwr-unit`` runs the unit testbench (dv/unit/pwr). A monitor checks every cycle
 against its own model of the rules above: the enable of each unit against the cycles
-since its last activity, the allowed edges of the four-phase handshake, the hold,
+since its last activity, ``qreqn_i`` delayed by the two synchronizer flops, the allowed
+edges of the four-phase handshake, the hold, each change of the hold, accept, deny and
+exit at exactly its count after the last edge of ``qreqn_i``,
 the flush ahead of every accept (at least three cycles), ``qactive_o`` against the
 deny causes, every request answered within 256 cycles, a deny only with work in the
 Settle window and an accept only without it, and the reset values. The tests are:
@@ -190,15 +201,16 @@ Settle window and an accept only without it, and the reset values. The tests are
      - Scenario
    * - reset_run, reset_stopped
      - Reset with ``qreqn_i`` high (AWVALID and ARVALID high during reset) and low,
-       every enable high during reset.
+       every enable high during reset, the hold until the synchronizer passes
+       ``qreqn_i``.
    * - accept_idle
-     - Idle request, accept latency, stopped state, exit.
+     - Idle request, accepted after exactly 11 cycles, stopped state, exit after 3.
    * - deny_causes
      - Each of the six deny causes and nine unit activities alone, deny held for a
        random time, continue.
    * - decision_window
-     - Each cause for one cycle at offsets 1 to 8 after the request: deny for 1 to
-       4, accept for 5 to 8.
+     - Each cause for one cycle at offsets 1 to 10 after the fall of ``qreqn_i``:
+       deny for 3 to 6, accept for the rest.
    * - wake_stopped
      - Clock stopped after an accept, AWVALID and then ARVALID raise ``qactive_o``
        without a clock edge.
@@ -207,8 +219,8 @@ Settle window and an accept only without it, and the reset values. The tests are
        cycles while all else moves, each unit enabled alone in its first active
        cycle.
    * - reset_in_quiesce
-     - Reset while stopped, at every cycle of Settle and Flush, and while denied,
-       with ``qreqn_i`` low and high.
+     - Reset while stopped, at every cycle from the fall of ``qreqn_i`` to the
+       accept, and while denied, with ``qreqn_i`` low and high.
    * - random_handshakes
      - 300 requests with random causes that clear at random times.
 
