@@ -268,9 +268,8 @@ miss the first and repeat the second. They are on in every top-level test.
        and ev_wdma enables while reads or writes are outstanding or read data or a
        write response is presented. Once both buses are quiet, every enable must fall
        exactly 64 cycles after the last cycle in which a unit was active and exactly
-       65 cycles after the write response of the last record (ev_wdma hands the
-       response to ev_csr in the cycle after it), and stay low for 600, and QACTIVE
-       must be low from 32 cycles on.
+       64 cycles after the write response of the last record (the last active cycle),
+       and stay low for 600, and QACTIVE must be low from 32 cycles on.
        Prints the share of job cycles in which each enable was high.
      -
    * - ``power_quiesce``

@@ -175,10 +175,9 @@ endclass
 // work, and ENCODE results unchanged with gating on
 class ev_test_power_idle_gating extends ev_test_power_base;
   // Every enable falls in the 64th cycle after the last cycle in which a unit was
-  // active. After a job's record that is the cycle after the record's write response,
-  // in which ev_wdma passes the response to ev_csr.
+  // active. After a job's record that is the cycle of the record's write response.
   int unsigned idle_cycles = 64;
-  int unsigned response_idle_cycles = 65;
+  int unsigned response_idle_cycles = 64;
   int unsigned watch_cycles = 600;
 
   protected bit watching;
