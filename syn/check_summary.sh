@@ -5,7 +5,7 @@ set -euo pipefail
 name=$1
 summary=$2
 shift 2
-keys="cells macros area_um2 setup_WC_ps setup_reg_WC_ps hold_WC_ps setup_BC_ps setup_reg_BC_ps hold_BC_ps $*"
+keys="cells flops macros area_um2 setup_WC_ps setup_reg_WC_ps hold_WC_ps setup_BC_ps setup_reg_BC_ps hold_BC_ps $*"
 
 if [ ! -f "$summary" ]; then
   echo "$name: FAIL, no summary at $summary"

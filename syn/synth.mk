@@ -58,10 +58,15 @@ SYN_UNIT_EXTRA_loc := dv/unit/loc/ev_loc_lint_top.sv
 SYN_UNIT_EXTRA_kes := dv/unit/kes/ev_kes_lint_top.sv
 SYN_UNIT_EXTRA_fix := dv/unit/fix/ev_fix_lint_top.sv
 
+# Top parameters where the lint top's defaults differ from ev_top: write-out runs of 32
+# beats, as the default build has
+SYN_UNIT_PARAMS_xform := RunBeats 32
+SYN_UNIT_PARAMS_wdma := XformRunBeats 32
+
 syn_unit_summary = $(SYN_BUILD)/unit/reports/asap7/$(SYN_UNIT_TOP_$1)/base/ev_summary_synth.txt
 syn_unit_args = WORK_HOME=$(SYN_BUILD)/unit DESIGN_NAME=$(SYN_UNIT_TOP_$1) \
 	EV_FILELISTS="$(abspath rtl/common/ev_common.f rtl/$1/ev_$1.f)" \
-	EV_EXTRA_FILES="$(abspath $(SYN_UNIT_EXTRA_$1))"
+	EV_EXTRA_FILES="$(abspath $(SYN_UNIT_EXTRA_$1))" VERILOG_TOP_PARAMS="$(SYN_UNIT_PARAMS_$1)"
 
 .PHONY: $(addprefix synth-unit-,$(SYN_UNITS))
 $(addprefix synth-unit-,$(SYN_UNITS)): synth-unit-%: syn-tools

@@ -43,6 +43,12 @@ set block [ord::get_db_block]
 set cells 0
 set macros 0
 set area 0.0
+set flops 0
+foreach inst $registers {
+  if {![string match fakeram* [get_property $inst ref_name]]} {
+    incr flops
+  }
+}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP"} {
@@ -60,6 +66,7 @@ set out [open $summary w]
 puts $out "design $::env(DESIGN_NAME)"
 puts $out "stage $stage"
 puts $out "cells $cells"
+puts $out "flops $flops"
 puts $out "macros $macros"
 puts $out [format "area_um2 %.1f" $area]
 foreach corner {WC BC} {

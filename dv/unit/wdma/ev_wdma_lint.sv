@@ -1,7 +1,13 @@
 // Lint top of ev_wdma: the unit with the types of one testbench build
 module ev_wdma_lint
   import ev_dma_tb_pkg::*;
-(
+#(
+`ifdef EV_TB_XFORM_RUN_BEATS
+    parameter int unsigned XformRunBeats = `EV_TB_XFORM_RUN_BEATS
+`else
+    parameter int unsigned XformRunBeats = 1
+`endif
+) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
     output ev_pkg::axi_req_t        m_axi_req_o,
@@ -40,12 +46,6 @@ module ev_wdma_lint
     output logic                    data_written_o,
     output logic                    idle_o
 );
-`ifdef EV_TB_XFORM_RUN_BEATS
-  localparam int unsigned XformRunBeats = `EV_TB_XFORM_RUN_BEATS;
-`else
-  localparam int unsigned XformRunBeats = 1;
-`endif
-
   ev_wdma #(
       .XformRunBeats(XformRunBeats),
       .Cfg          (Cfg),
