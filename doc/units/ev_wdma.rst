@@ -183,6 +183,16 @@ of a group needs no lookup and moves into the second stage in the cycle that the
 before it leaves, so a group passes at one beat per cycle. The issue stage needs one
 cycle per burst, and the bursts in flight are bounded by the 32 IDs.
 
+A beat that reuses its group's address moves on as soon as the item ahead of it leaves
+the second stage, and that in turn waits for the output handshake, which runs back from
+the issue stage and the AW and W readys. Driving ``beat_ready_o`` from that chain took
+926 ps from an input to ``beat_ready_o``, too close to the 1,111 ps that the port
+budgets leave. We therefore put a skid register in front of the first stage. The beat
+and status readys only check that it is empty, and an item taken while the first stage
+is held waits there and goes into the first stage in the next cycle in which it is
+free. In a stream the first stage is still loaded in every free cycle, so a group
+still passes at one beat per cycle.
+
 .. list-table::
    :header-rows: 1
    :widths: 50 50
@@ -237,6 +247,9 @@ Storage
      - ``ev_fifo``
    * - Address and list index of the last lookup, for the rest of its run
      - 64 + 16 bits
+     - flops
+   * - Skid register in front of the first stage
+     - one item, 651 bits
      - flops
 
 Ports

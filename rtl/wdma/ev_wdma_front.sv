@@ -197,9 +197,15 @@ module ev_wdma_front #(
        (cmd.kind == ev_pkg::WriteRows && cmd.src == ev_pkg::WriteSrcSpad));
   assign run_status = (state_q == FrontRun) && !cmd_dead && cmd.kind == ev_pkg::WriteStatus;
 
-  // Intake into the first stage
-  logic f1_free;
+  // Intake into the first stage, or into the skid register while the first stage is held.
+  // The beat and status readys then come from the skid register alone, so the output
+  // handshake, which runs back through both stages, stays off them.
+  logic   f1_free;
+  logic   skid_valid_q;
+  stage_t skid_q;
+  logic   intake_open;
   assign f1_free = !f1_valid_q || f1_advance;
+  assign intake_open = !skid_valid_q;
 
   // Group of XformRunBeats beats that an ev_xform beat starts
   logic [ColWidth:0] beat_index;
@@ -230,13 +236,13 @@ module ev_wdma_front #(
     status_ready_o = 1'b0;
     position = cmd.pos_base + IndexWidth'(beat_i.row);
     if (run_xform && empty_q) begin
-      intake = f1_free;
+      intake = intake_open;
       intake_last = 1'b1;
       intake_item.kind = ItemShard;
       intake_item.last = 1'b1;
       intake_item.null_item = 1'b1;
     end else if (run_xform) begin
-      beat_ready_o = active_i && f1_free;
+      beat_ready_o = active_i && intake_open;
       intake = beat_valid_i && beat_ready_o;
       intake_last = (beats_left_q == BeatsWidth'(1));
       intake_item.kind = ItemShard;
@@ -253,7 +259,7 @@ module ev_wdma_front #(
       intake_item.run_items = RunItemsWidth'(group_items);
       intake_item.run_cols = group_cols;
     end else if (run_rows) begin
-      intake = f1_free;
+      intake = intake_open;
       intake_last = empty_q || (rows_left_q == IndexWidth'(1));
       intake_item.kind = ItemShard;
       intake_item.row_mode = !empty_q;
@@ -263,7 +269,7 @@ module ev_wdma_front #(
       intake_item.last = intake_last;
       intake_item.null_item = empty_q;
     end else if (run_status) begin
-      status_ready_o = active_i && f1_free;
+      status_ready_o = active_i && intake_open;
       intake = status_valid_i && status_ready_o;
       intake_last = status_i.last;
       intake_item.kind = ItemStatus;
@@ -347,12 +353,25 @@ module ev_wdma_front #(
     if (!rst_ni) begin
       f1_valid_q <= 1'b0;
       f1_q <= '0;
-    end else if (intake) begin
+    end else if (skid_valid_q && f1_free) begin
+      f1_valid_q <= 1'b1;
+      f1_q <= skid_q;
+    end else if (intake && f1_free) begin
       f1_valid_q <= 1'b1;
       f1_q <= intake_item;
     end else if (f1_advance) begin
       f1_valid_q <= 1'b0;
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) skid_valid_q <= 1'b0;
+    else if (intake && !f1_free) skid_valid_q <= 1'b1;
+    else if (f1_free) skid_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (intake && !f1_free) skid_q <= intake_item;
   end
 
   // Byte offset and bytes left in the shard (or the status array), and the byte
@@ -704,8 +723,8 @@ module ev_wdma_front #(
 
   assign run_open_o = run_open;
 
-  assign busy_o = (state_q != FrontIdle) || f1_valid_q || f2_valid_q || e_valid_q || tag_valid ||
-      run_open;
+  assign busy_o = (state_q != FrontIdle) || skid_valid_q || f1_valid_q || f2_valid_q ||
+      e_valid_q || tag_valid || run_open;
 
   // Reads out at ev_spad. A null tag ahead of them does not wait for data.
   logic [$clog2(TagDepth+1)-1:0] spad_reads_q;
@@ -753,6 +772,10 @@ module ev_wdma_front #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       f2_valid_q && f2_q.reuse && !f2_dead |-> f2_q.list_index == run_index_q)
   else $error("ev_wdma_front: run beat reuses the address of another shard");
+
+  a_skid_behind_f1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_valid_q |-> f1_valid_q)
+  else $error("ev_wdma_front: skid register holds an item ahead of the first stage");
 
   a_tag_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag_push |-> tag_in_ready)
