@@ -152,167 +152,158 @@ from OpenRCX extraction of the routed design. Every check is on, resets included
 Results after synthesis
 -----------------------
 
-Slack is in ps, area in um^2 and includes the macros. Every figure comes from one run
-of the target in the first column on the RTL in the second. ``6c7f056`` is the
-committed RTL with ev_loc, ev_kes, ev_fix and ev_pwr. "Before decode" is the RTL before
-those four units were added, and "working tree, later" is the uncommitted tree that
-followed ``6c7f056``, in which ev_fix no longer looks up the bad-row bitmap and ev_kes
-has its stop input and a split kappa table. Later RTL changes will move every figure.
+Slack is in ps, area in um^2 and includes the macros. WC setup is the worst setup slack
+of any path at the slow corner, and BC hold the worst hold slack at the fast corner.
+Every figure comes from one run of the target in the first column on the RTL in the
+second. ``41faa79`` is the current RTL, ``6c7f056`` the committed RTL with ev_loc,
+ev_kes, ev_fix and ev_pwr, "before decode" the RTL before those four units were added,
+and "working tree, later" the uncommitted tree that followed ``6c7f056``, in which ev_fix
+no longer looks up the bad-row bitmap and ev_kes has its stop input and a split kappa
+table. The summary counts flops (every register of the netlist that is not a macro)
+since ``41faa79``, so older rows have none. ``synth-unit-xform`` and
+``synth-unit-wdma`` build their units with write-out runs of 32 beats, as ev_top does
+at the default build (``SYN_UNIT_PARAMS`` in ``syn/synth.mk``). The older rows had
+single beats. Later RTL changes will move every figure.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 14 9 7 9 8 9 8 8 8
+   :widths: 20 16 9 8 7 8 8 9 7
 
    * - Target
      - RTL
      - Cells
+     - Flops
      - Macros
      - Area
      - WC setup
      - WC setup, reg to reg
-     - WC hold
-     - BC setup
      - BC hold
    * - ``make synth`` (``ev_top``)
      - before decode
      - 356,392
+     - not counted
      - 1,296
      - 282,237
      - 521
      - 521
-     - 67
-     - 1,570
      - 26
    * - ``synth-unit-xform``
      - before decode
      - 177,678
+     - not counted
      - 0
      - 21,349
      - 1,359
      - 1,833
-     - 81
-     - 1,675
      - 38
    * - ``synth-unit-spad``
      - before decode
      - 114,795
+     - not counted
      - 1,280
      - 238,160
      - 724
      - 1,620
-     - 72
-     - 923
      - 23
-   * - ``synth-unit-seq``
-     - before decode
-     - 32,306
-     - 256
-     - 48,786
-     - 1,331
-     - 2,064
-     - 72
-     - 1,663
-     - 26
    * - ``synth-unit-seq``
      - ``6c7f056``
      - 124,780
+     - not counted
      - 256
      - 59,107
      - 570
      - 1,552
-     - 67
-     - 853
      - 26
    * - ``synth-unit-rdma``
      - before decode
      - 77,335
+     - not counted
      - 16
      - 22,027
      - 803
      - 1,288
-     - 78
-     - 999
      - 36
    * - ``synth-unit-wdma``
-     - before decode
-     - 53,543
+     - ``41faa79``
+     - 60,060
+     - 8,358
      - 0
-     - 7,012
-     - 279
-     - 883
-     - 78
-     - 713
-     - 37
+     - 7,921
+     - 185
+     - 723
+     - 36
    * - ``synth-unit-csr``
      - before decode
      - 32,302
+     - not counted
      - 0
      - 4,652
      - 954
      - 1,644
-     - 67
-     - 1,041
      - 31
    * - ``synth-unit-twid``
      - before decode
      - 4,816
+     - not counted
      - 0
      - 693
      - 1,441
      - 2,240
-     - 96
-     - 1,701
      - 47
    * - ``synth-unit-pwr``
      - with ev_pwr, before ``6c7f056``
      - 339
+     - not counted
      - 0
      - 50
      - 837
      - 2,466
-     - 78
-     - 985
      - 37
-   * - ``synth-unit-fix``
-     - ``6c7f056``
-     - 106,010
-     - 0
-     - 11,351
-     - 968
-     - 1,809
-     - 89
-     - 1,044
-     - 41
+   * - ``synth-unit-loc``
+     - not finished
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
    * - ``synth-unit-fix``
      - working tree, later
      - 36,735
+     - not counted
      - 0
      - 4,663
      - 931
      - 1,848
-     - 96
-     - 1,022
      - 47
-   * - ``synth-unit-kes``
-     - ``6c7f056``
-     - 62,308
-     - 64
-     - 19,152
-     - 1,235
-     - 1,845
-     - 67
-     - 1,611
-     - 8
    * - ``synth-unit-kes``
      - working tree, later
      - 75,875
+     - not counted
      - 64
      - 20,912
      - 915
      - 1,723
-     - 68
-     - 1,015
      - 8
+
+Only ev_wdma has figures on ``41faa79``. The machine was shared by other long runs
+(a load average of 40 to 50 on eight cores, with no free memory), and the
+``synth-unit-xform`` run on ``41faa79`` took 52 minutes to get through Yosys, with 10
+minutes of CPU time, and had not finished its timing step at the time of writing. The
+other units were not run again. ``synth-unit-loc`` was not started (see Synthesis of
+ev_loc).
+
+On ``41faa79`` the worst path of ev_wdma runs from ``spad_rd_rsp_valid_i`` through the
+output selection of the front end and back through both of its stages to
+``beat_ready_o``. That is the ready for beats that reuse their group's address, and it
+had 926 ps of logic against the 1,111 ps that the port budgets leave (185 ps of margin,
+7 % of the cycle). ``status_ready_o`` had 195 ps on the same chain. The front end now has
+a skid register in front of its first stage, which takes both readys off that chain
+(see the ev_wdma section, Pipeline). ``synth-unit-wdma`` has not been run with it yet.
+The next path of the ``41faa79`` run, ``job_stop_i`` to ``spad_rd_rsp_ready_o``, had 579
+ps, and the worst register-to-register path, from the placed item's line to
+``run_line_q`` in the address stage, 723 ps.
 
 Before the decode units, every unit and the full-size design met 360 MHz at both corners
 after synthesis. The worst path of that ``ev_top`` was the 64-bit descriptor-fetch address
@@ -400,7 +391,9 @@ ABC ran alone on the netlist of the stopped run with the flow's speed script, an
 first step (``&dch``, which computes structural choices by SAT sweeping) had used 3.7
 minutes of CPU time in 17 minutes without finishing when it was stopped. So the stopped
 run was most likely unfinished rather than hung, and ``synth-unit-loc`` needs a machine
-that is not shared to give figures.
+that is not shared to give figures. No run was started on ``41faa79``, because the
+machine was then at a load average of 40 to 50 with no free memory, and a run could not
+have reached ABC in the time there was.
 
 Layout build
 ------------
@@ -621,9 +614,12 @@ Flop arrays
 -----------
 
 The flow's memory check sees only inferred memories, so a packed array of flops passes
-it. We looked for every register of 4,096 bits or more outside ``ev_ram_1p`` by
-elaborating each unit with Yosys (``EV_ASAP7_MACROS`` defined) and adding up the flop
-bits of each register. Two are found in the default build:
+it. We look for every register of 4,096 bits or more outside ``ev_ram_1p`` by
+elaborating the whole default build (``ev_top``) and the layout build
+(``ev_top_layout``) with Yosys (``read_slang`` with ``EV_ASAP7_MACROS`` defined and the
+macros as black boxes, then ``proc``) and adding up the flop bits of each register. The
+last scan was made on the RTL of ``41faa79`` with the ev_wdma skid register added. Three
+registers are found in the default build and none in the layout build:
 
 .. list-table::
    :header-rows: 1
@@ -640,10 +636,12 @@ bits of each register. Two are found in the default build:
      - One bit per row, read by the chunk OR trees every cycle.
 
 The row bitmaps are read in parallel, so no RAM fits them, and in the layout build they
-are small. The transposer's block store, 8,192 bits of flops when this scan was made,
-has since moved into eight ``ev_ram_1p`` banks (256 Kib at the default build, 16
-``fakeram_256x64``, and 16 ``fakeram_512x8`` in the layout build), and the scan was not
-repeated on the new RTL. ev_loc, ev_kes and ev_fix had none of 4,096 bits or more.
+are small. The next largest register of the default build is the ID context table of
+ev_rdma (2,240 bits). Arrays that Yosys keeps as memories are small as well, the
+largest being the read FIFO of ev_spad (5 x 512 bits) and the W FIFO of ev_wdma (4 x
+577 bits). The transposer's block store is in eight ``ev_ram_1p`` banks (256 Kib at the
+default build, 16 ``fakeram_256x64``, and 16 ``fakeram_512x8`` in the layout build).
+ev_loc, ev_kes and ev_fix have none of 4,096 bits or more.
 
 Continuous integration time
 ---------------------------
