@@ -232,6 +232,15 @@ single beats. Later RTL changes will move every figure.
      - 185
      - 723
      - 36
+   * - ``synth-unit-wdma``
+     - ``4fb3d85``
+     - 64,999
+     - 9,005
+     - 0
+     - 8,514
+     - 44
+     - 749
+     - 36
    * - ``synth-unit-csr``
      - before decode
      - 32,302
@@ -287,7 +296,8 @@ single beats. Later RTL changes will move every figure.
      - 1,723
      - 8
 
-Only ev_wdma has figures on ``41faa79``. The machine was shared by other long runs
+Only ev_wdma has figures on the current RTL (``41faa79`` and ``4fb3d85``, which adds
+the skid register of ev_wdma). The machine was shared by other long runs
 (a load average of 40 to 50 on eight cores, with no free memory), and the
 ``synth-unit-xform`` run on ``41faa79`` took 52 minutes to get through Yosys, with 10
 minutes of CPU time, and had not finished its timing step at the time of writing. The
@@ -300,10 +310,16 @@ output selection of the front end and back through both of its stages to
 had 926 ps of logic against the 1,111 ps that the port budgets leave (185 ps of margin,
 7 % of the cycle). ``status_ready_o`` had 195 ps on the same chain. The front end now has
 a skid register in front of its first stage, which takes both readys off that chain
-(see the ev_wdma section, Pipeline). ``synth-unit-wdma`` has not been run with it yet.
-The next path of the ``41faa79`` run, ``job_stop_i`` to ``spad_rd_rsp_ready_o``, had 579
-ps, and the worst register-to-register path, from the placed item's line to
-``run_line_q`` in the address stage, 723 ps.
+(see the ev_wdma section, Pipeline). On ``4fb3d85`` neither ready is among the worst
+paths any more, but the run has a new worst path of 44 ps, from ``job_stop_i`` through
+the cancel check of the issue stage and a chain of about 20 OR gates that ABC built to
+the AW register (``aw_o``). That path was not among the worst of the ``41faa79`` run,
+where ``job_stop_i`` to ``spad_rd_rsp_ready_o`` came next at 579 ps, and the issue stage
+was not changed, so the chain comes from a different mapping by ABC. It still meets
+360 MHz but with less than 10 % of the cycle, and registering the stop input of the
+issue stage or balancing that OR tree is the next step. The worst register-to-register
+path, from the placed item's line to ``run_line_q`` in the address stage, has 749 ps
+(723 ps before).
 
 Before the decode units, every unit and the full-size design met 360 MHz at both corners
 after synthesis. The worst path of that ``ev_top`` was the 64-bit descriptor-fetch address
