@@ -188,14 +188,14 @@ single beats. Later RTL changes will move every figure.
      - 521
      - 26
    * - ``synth-unit-xform``
-     - before decode
-     - 177,678
-     - not counted
-     - 0
-     - 21,349
-     - 1,359
-     - 1,833
-     - 38
+     - ``41faa79``
+     - 153,104
+     - 7,276
+     - 16
+     - 28,254
+     - 1,319
+     - 1,841
+     - 37
    * - ``synth-unit-spad``
      - before decode
      - 114,795
@@ -296,12 +296,16 @@ single beats. Later RTL changes will move every figure.
      - 1,723
      - 8
 
-Only ev_wdma has figures on the current RTL (``41faa79`` and ``4fb3d85``, which adds
-the skid register of ev_wdma). The machine was shared by other long runs
-(a load average of 40 to 50 on eight cores, with no free memory), and the
-``synth-unit-xform`` run on ``41faa79`` took 52 minutes to get through Yosys, with 10
-minutes of CPU time, and had not finished its timing step at the time of writing. The
-other units were not run again. ``synth-unit-loc`` was not started (see Synthesis of
+Only ev_xform and ev_wdma have figures on the current RTL (``41faa79``, and
+``4fb3d85``, which adds the skid register of ev_wdma). The machine was shared by other
+long runs (a load average of 40 to 50 on eight cores, with no free memory), and the
+``synth-unit-xform`` run took 52 minutes to get through Yosys with 10 minutes of CPU
+time. The other units were not run again.
+
+The transposer of ev_xform has plenty of margin. Its write crossbar and the 8-to-1
+unskew after the banks are not among the 20 worst register-to-register paths, whose
+worst has 1,841 ps, and the worst path of the unit is the bad-row mask from
+``bad_rows_i`` into ``mask_q`` (1,319 ps). ``synth-unit-loc`` was not started (see Synthesis of
 ev_loc).
 
 On ``41faa79`` the worst path of ev_wdma runs from ``spad_rd_rsp_valid_i`` through the
