@@ -3,10 +3,11 @@ ev_fix
 
 ev_fix sits on ev_xform's scratchpad request path and does the two per-column steps
 of RECOVER that need no transform of their own. Every array request from ev_xform,
-read or write, goes through ev_fix in exactly ``FixLatency`` (3) cycles on its way to
+read or write, goes through ev_fix in exactly ``FixLatency`` (4) cycles on its way to
 ev_spad, and the read data goes from ev_spad straight back to ev_xform. ev_xform
 therefore only sees a longer scratchpad latency, and ev_top builds it with
-``SpadReadLatency`` + 3 and ``SpadWriteLatency`` + 3 for that port. Beside this path
+``SpadReadLatency`` + 4 and ``SpadWriteLatency`` + 4 for that port. ``FixLatency`` is
+defined in ev_pkg, so ev_fix, ev_top and the testbenches use the same value. Beside this path
 ev_fix watches the buffer-port writes of ev_xform for the Omega check.
 
 ev_seq sets the mode in ``cfg_i`` (``fix_cfg_t``) and holds it for a whole pass:
@@ -18,7 +19,7 @@ ev_seq sets the mode in ``cfg_i`` (``fix_cfg_t``) and holds it for a whole pass:
    * - Mode
      - Effect
    * - ``FixOff``
-     - Requests pass unchanged, 3 cycles late.
+     - Requests pass unchanged, 4 cycles late.
    * - ``FixForney``
      - In a scratchpad write, every enabled slot has its LANES/4 symbols
        multiplied by its row's Forney factor. That factor is F_e for a row e in
@@ -61,10 +62,11 @@ Forney pipeline
    * - t + 1
      - The request moves on.
    * - t + 2
-     - ``forney_factor_i`` holds the eight factors. Each symbol of an enabled slot of
-       a ``FixForney`` write is multiplied by its slot's factor and the result is
-       registered.
+     - ``forney_factor_i`` holds the eight factors, which are registered.
    * - t + 3
+     - Each symbol of an enabled slot of a ``FixForney`` write is multiplied by its
+       slot's registered factor and the result is registered.
+   * - t + 4
      - ``spad_req_valid_o`` and ``spad_req_o`` present the request to ev_spad.
 
 ev_fix does not look up B. ev_loc's Forney table holds one at every row below N that
@@ -79,14 +81,12 @@ after every change of B. The input ``bad_rows_i`` is kept so that the port list 
 as ev_top wires it, and only a simulation assertion reads it (a row outside B must
 get the factor one).
 
-The rows go to ev_loc straight from ev_xform's request register, and ev_loc must
-return the factors from registers (its table read data), because the multiplier
-takes cycle t + 2. The multiply stays in the cycle the factors arrive. Giving it a
-stage of its own would need a fourth pipeline stage (``FixLatency`` = 4), which
-ev_top and ev_xform's scratchpad latency would have to follow, or factors one cycle
-earlier, which the table's registered read cannot give. The path starts at ev_loc's
-output register and ends at ``spad_req_o``, a field multiply and a 2-to-1 select.
-A request can enter every cycle. The data registers load only with a request, and a
+The rows go to ev_loc straight from ev_xform's request register, and ev_loc returns
+the factors from its table read data two cycles later. ev_fix registers them as they
+arrive and multiplies in the next stage, so the multiply runs from ev_fix's own factor
+and request registers to ``spad_req_o`` (a field multiply and a 2-to-1 select), and
+the wires from ev_loc end at a register. This costs the fourth stage, a third copy of
+the request in flight. A request can enter every cycle. The data registers load only with a request, and a
 read keeps the previous write data on ``spad_req_o.wdata``, so the write data lines of
 ev_spad only toggle on writes. The pipeline holds 2 x LANES multipliers, 32 in the
 default build.
@@ -194,7 +194,8 @@ Assertions
 ``cfg_i`` holds while ``busy_o`` is high, a Forney request comes only in
 ``FixForney`` mode, a scaled slot whose row is outside B gets the factor one, ``fail`` stays set and ``first_col`` never rises until
 ``clear_i``, ``first_col`` below all ones implies ``fail``, an output request has a
-known direction, and the Forney factors are known whenever a slot uses them.
+known direction, and the Forney factors are known when they arrive and when the
+registered copy is used.
 
 Verification
 ------------
@@ -210,7 +211,7 @@ cycle. The reference leaves rows outside B unchanged without using the table. Re
 two-layer, two-layer at 0, one-layer, copy) or scatter their slots at random, with
 random ``slot_en`` in one request of ten, random gaps, and buffer rows up to 2T so
 that rows at and above T occur. Buffer data is zero except at a few places. The
-reference expects each request exactly three cycles after it went in, with the
+reference expects each request exactly ``FixLatency`` cycles after it went in, with the
 Forney products from the reference model's ``ev_gf``, and checks the Forney request
 rows, ``busy_o`` (high with anything in flight, low once both pipelines are empty)
 and, in every cycle with ``busy_o`` low, ``result_o``. ``clear_i`` comes at the start

@@ -58,6 +58,7 @@ package ev_pkg;
   localparam int unsigned SpadReadLatency = 3;  // array or parity-buffer read to data
   localparam int unsigned SpadWriteLatency = 1;  // write to the first read that sees it
   localparam int unsigned TwidLatency = 2;  // group point to factors
+  localparam int unsigned FixLatency = 4;  // ev_fix on the scratchpad request path
 
   // Fixed geometry
   localparam int unsigned AccessSlots = 8;  // rows (or row, column-block pairs) per array access

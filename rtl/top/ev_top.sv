@@ -33,7 +33,7 @@ module ev_top #(
   `EV_TYPEDEF_ALL(Cfg)
 
   localparam int unsigned Rows = 1 << Cfg.lg_n_max;
-  localparam int unsigned FixLatency = 3;
+  localparam int unsigned FixLatency = ev_pkg::FixLatency;
   // Beats of one row that ev_xform sends back to back and ev_wdma writes as one burst: a whole
   // tile row of 1,024 columns at the default build
   localparam int unsigned XformRunBeats = (Cfg.half_symbols >= 65536) ? 32 : 8;

@@ -32,7 +32,7 @@ module tb_ev_fix #(
   localparam int unsigned AccessSyms = 2 * Lanes;
   localparam int unsigned Rows = 1 << LgNMax;
   localparam int unsigned LgHalf = $clog2(HalfSymbols);
-  localparam int unsigned Latency = 3;
+  localparam int unsigned Latency = ev_pkg::FixLatency;
   localparam int unsigned ForneyLatency = ev_pkg::TwidLatency;
   localparam int unsigned CheckDepth = 4;
 

@@ -10,7 +10,7 @@ module tb_ev_xform #(
     parameter int unsigned WriteLatency = ev_pkg::SpadWriteLatency,
     parameter int unsigned TwidLatency = ev_pkg::TwidLatency,
     parameter int unsigned ScaleLatency = ev_pkg::TwidLatency,
-    parameter int unsigned FixLatency = 0,  // 3 puts ev_fix on the scratchpad request path
+    parameter int unsigned FixLatency = 0,  // ev_pkg::FixLatency puts ev_fix on the scratchpad path
     parameter int unsigned RunBeats = 1  // XformRunBeats: beats of one row sent back to back
 );
 
