@@ -489,8 +489,11 @@ pass dones go back to the owner of the pass in flight.
 At each pass handshake the router registers the pass's ``buffer`` field and steers
 ev_xform's buffer port by it until the next handshake: ``BufParity`` to the parity
 buffer, ``BufLocator`` and ``BufSolver`` to the ports toward ev_loc and ev_kes. Every
-store answers a read three cycles after the request, so the response mux needs no
-delay line. The parity buffer has a second requester, ``ev_seq_coef``, which reads
+store takes ev_xform's request one cycle late (``BufReqLatency``) and answers a read
+four cycles after ev_xform issued it, so the response mux needs no delay line. The
+router registers the request of the parity buffer and of ev_loc's store, and ev_kes
+registers its own at its input, so its request is passed on unregistered. ev_xform is
+built with the longer buffer-port latencies to match. The parity buffer has a second requester, ``ev_seq_coef``, which reads
 one column for ev_kes while no pass uses the parity buffer. Each of its reads fetches
 eight rows of the column, which the bank map places in eight different bank groups.
 

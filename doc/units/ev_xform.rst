@@ -277,12 +277,13 @@ copy, so a three-layer group takes 15 cycles from address to write. At most one 
 issues a step in any cycle, because two groups that start in one frame issue one
 cycle apart and groups of different frames are F cycles apart.
 
-When ev_fix sits on the scratchpad path, ev_top builds ev_xform with R_s = 6 and a
-scratchpad write latency of 4, and the buffer port keeps 3 and 1. Then R = 6, the
-buffer port reads three cycles after the group's read age, and a three-layer group
-still writes the scratchpad 15 cycles after its address but the buffer port 18 cycles
-after it. The frames and the butterfly rate stay the same, and every pass takes about
-six cycles longer to drain and settle.
+When ev_fix sits on the scratchpad path, ev_top builds ev_xform with R_s = 7 and a
+scratchpad write latency of 5 (ev_fix's four stages), and the buffer port with 4 and
+2 (the request register in front of every store behind it). Then R = 7, the buffer
+port reads three cycles after the group's read age, and a three-layer group writes
+the scratchpad 21 cycles after its address and the buffer port 18 cycles after it.
+The frames and the butterfly rate stay the same, and every pass takes about ten
+cycles longer to drain and settle.
 
 For ``XfDstPbufAccum`` the parity buffer is read at the group's addresses x frames
 after the buffer port's read age, in the frame cycles of its reads, with
@@ -679,7 +680,7 @@ The testbench in ``dv/unit/xform`` connects ev_xform to the design's own
 a fix latency, the scratchpad requests go through ev_fix in ``FixForney`` mode with
 every row in B, whose Forney factors the testbench serves as 1 exactly two cycles
 after each request and as random data in every other cycle, so that the scratchpad
-port has latencies 6 and 4 and the buffer port 3 and 1. Behavioural models of the
+port has latencies 7 and 5 and the buffer port 3 and 1. Behavioural models of the
 array ports and of ev_twid run beside them. The array model stores symbols per bank
 through ``ev_pkg::bank_of`` and ``ev_pkg::bank_word_of``, checks every access for bank
 conflicts, tile bounds and the pass's half, and its read data and the twiddle model's

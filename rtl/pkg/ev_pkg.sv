@@ -59,6 +59,7 @@ package ev_pkg;
   localparam int unsigned SpadWriteLatency = 1;  // write to the first read that sees it
   localparam int unsigned TwidLatency = 2;  // group point to factors
   localparam int unsigned FixLatency = 4;  // ev_fix on the scratchpad request path
+  localparam int unsigned BufReqLatency = 1;  // request register in front of a buffer-port store
 
   // Fixed geometry
   localparam int unsigned AccessSlots = 8;  // rows (or row, column-block pairs) per array access

@@ -2,7 +2,9 @@
 // and the granted owner's pass goes through while the others wait. The store behind
 // ev_xform's buffer port is chosen by the buffer field of each pass and held from its
 // handshake until the next one, and the ev_fix configuration of a pass is held the same
-// way. A pass that would change that configuration waits until ev_fix is idle.
+// way. A pass that would change that configuration waits until ev_fix is idle. Every store
+// takes ev_xform's request BufReqLatency cycles after it is issued: the router registers it
+// for the parity buffer and ev_loc's store, and ev_kes registers its own at its input.
 
 module ev_seq_route #(
     parameter type arr_req_t = logic,
@@ -132,12 +134,35 @@ module ev_seq_route #(
   assign fix_cfg_o = fix_cfg_q;
   assign in_flight_o = in_flight_q;
 
+  // Buffer port request register of the parity buffer and ev_loc's store
+  logic pbuf_xf_valid_q;
+  logic loc_valid_q;
+  arr_req_t xf_req_q;
+
+  if (ev_pkg::BufReqLatency != 1) begin : g_latency_check
+    $error("ev_seq_route: the buffer-port request register is one stage");
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pbuf_xf_valid_q <= 1'b0;
+      loc_valid_q <= 1'b0;
+    end else begin
+      pbuf_xf_valid_q <= xf_buf_req_valid_i && (buffer_q == ev_pkg::BufParity);
+      loc_valid_q <= xf_buf_req_valid_i && (buffer_q == ev_pkg::BufLocator);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (xf_buf_req_valid_i && buffer_q != ev_pkg::BufSolver) xf_req_q <= xf_buf_req_i;
+  end
+
   // Buffer port
   always_comb begin
-    pbuf_req_valid_o = coef_req_valid_i || (xf_buf_req_valid_i && (buffer_q == ev_pkg::BufParity));
-    pbuf_req_o = coef_req_valid_i ? coef_req_i : xf_buf_req_i;
-    loc_buf_req_valid_o = xf_buf_req_valid_i && (buffer_q == ev_pkg::BufLocator);
-    loc_buf_req_o = xf_buf_req_i;
+    pbuf_req_valid_o = coef_req_valid_i || pbuf_xf_valid_q;
+    pbuf_req_o = coef_req_valid_i ? coef_req_i : xf_req_q;
+    loc_buf_req_valid_o = loc_valid_q;
+    loc_buf_req_o = xf_req_q;
     kes_buf_req_valid_o = xf_buf_req_valid_i && (buffer_q == ev_pkg::BufSolver);
     kes_buf_req_o = xf_buf_req_i;
     case (buffer_q)
@@ -168,6 +193,8 @@ module ev_seq_route #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(coef_req_valid_i && in_flight_q && buffer_q == ev_pkg::BufParity))
   else $error("ev_seq_route: column read of the parity buffer while a pass runs");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(coef_req_valid_i && pbuf_xf_valid_q))
+  else $error("ev_seq_route: column read of the parity buffer beside a pass request");
   assert property (@(posedge clk_i) disable iff (!rst_ni) fix_busy_i |=> !settled_q || $stable(
       fix_cfg_q
   ))

@@ -128,6 +128,8 @@ module tb_ev_kes #(
 
   ev_xform #(
       .Cfg(Cfg),
+      .BufReadLatency(ev_pkg::SpadReadLatency + ev_pkg::BufReqLatency),
+      .BufWriteLatency(ev_pkg::SpadWriteLatency + ev_pkg::BufReqLatency),
       .arr_req_t(arr_req_t),
       .arr_rsp_t(arr_rsp_t),
       .row_beat_t(row_beat_t),
