@@ -94,7 +94,10 @@ packs each slot of a request: the slot keeps its bank (block XOR fold3 of the ro
 and its word becomes its eight-row group and its block. Within a group of eight
 aligned rows fold3 takes every value once, so every kept block has exactly one symbol
 per bank and group, and the map needs no search. It adds two fold3 XORs to the
-request path, and the read latency stays the bank array's three cycles.
+request path. A buffer-port request is registered at the unit's input before the
+multiplexer and the map, so the store answers the buffer port ``BufReqLatency`` (1)
+cycle later than the bank array's three cycles, four in all. The own clients come
+from registers of their own and keep the bank array's latency.
 
 Euclid step
 -----------
@@ -305,8 +308,12 @@ waited for before the next:
 Stop
 ----
 
-``stop_i`` is a level from ev_seq. While it is high an idle unit takes no command
-(``cmd_ready_o`` is low). In a solve, the first cycle with ``stop_i`` high ends it:
+``stop_i`` is a level from ev_seq. ``cmd_ready_o`` is a register, so it falls in the
+second cycle of a stop, and an idle unit takes no command from then on while
+``stop_i`` stays high. A command taken in the first cycle of a stop starts a solve
+that is stopped from its first cycle, so no action starts and the solve ends as below.
+ev_seq raises ``stop_i`` only while a solve is in progress, so this case does not
+arise at the top level. In a solve, the first cycle with ``stop_i`` high ends it:
 
 * No new action starts, and no pass request rises from that cycle on. A request
   that was already up stays up until ``pass_ready_i``, as the handshake requires,
@@ -351,10 +358,14 @@ stage. Two paths needed changes:
   product in the next stage. This also keeps every constant table at or below
   4,096 bits, the synthesis flow's limit on inferred memories.
 * The store request path (ev_seq's router, the unit's own multiplexer, the packing
-  map, the bank array's crossbar). Its latency is fixed at the buffer port's three
-  cycles, so it cannot take a register. The packed request now carries the store's
-  constant tile width, so the bank array's word address becomes wiring instead of a
-  shifter on this path. The packing map itself is two fold3 XOR levels.
+  map, the bank array's crossbar). The buffer-port request is registered at the
+  unit's input, and ev_xform is built with a buffer-port latency one cycle longer
+  (ev_seq's router registers the request of the parity buffer and of ev_loc's store
+  to match). The path now starts at that register. The packed request carries the
+  store's constant tile width, so the bank array's word address is wiring instead of
+  a shifter, and the packing map itself is two fold3 XOR levels.
+* ``stop_i`` to ``cmd_ready_o`` was combinational. The ready is now a register (see
+  Stop).
 
 The new leading-term and affine paths follow the same rule: every product has a
 stage of its own, and the XOR that follows a product goes into the next stage.
@@ -427,7 +438,7 @@ Ports
    * - ``stop_i``
      - in
      - Level from ev_seq: end the solve in progress with a fail, take no command
-       while high (see Stop).
+       from its second cycle on (see Stop).
    * - ``coef_valid_i``, ``coef_ready_o``, ``coef_i``, ``coef_last_i``
      - in, out, in, in
      - r_0, coefficient 0 first, at most T coefficients, last marked.
@@ -443,7 +454,7 @@ Ports
    * - ``buf_req_valid_i``, ``buf_req_i``, ``buf_rsp_o``
      - in, in, out
      - ev_xform's buffer-port requests while the selection is ``BufSolver``, read
-       data ``SpadReadLatency`` cycles later.
+       data ``SpadReadLatency`` + ``BufReqLatency`` cycles later.
    * - ``loc_coef_valid_o``, ``loc_coef_ready_i``, ``loc_coef_o``, ``loc_coef_last_o``
      - out, in, out, out
      - t_i toward ev_loc, coefficient 0 first, last at its degree.
@@ -494,7 +505,8 @@ Every module ends with its concurrent assertions, checked in simulation with
    * - ``ev_kes``
      - At most one client on the store per cycle, every access inside the kept
        blocks, buffer-port accesses and pass requests only during a solve and never
-       during an own sweep, buffer-port accesses with the store's tile width.
+       during an own sweep (at the input and after the request register),
+       buffer-port accesses with the store's tile width.
    * - ``ev_kes_ctrl``
      - A command is legal (lg_t 1 to 8, f <= T, lg_t < lg_n < m, 2T rows in the
        store) and holds until ready. Every step lowers the remainder's degree, and
@@ -502,6 +514,8 @@ Every module ends with its concurrent assertions, checked in simulation with
        The leading term is nonzero and below h, the divisor's degree is below the
        dividend's, and ``done_valid_o`` lasts one cycle. After a stop no action
        starts, and r_0 coefficients are only taken in the load or after a stop.
+       ``cmd_ready_o`` is high only when idle and low after a cycle of ``stop_i``,
+       and a command taken under a stop starts a stopped solve.
    * - ``ev_kes_sweep``
      - No start while busy and no empty sweep, a shift moves exactly the upper half,
        done comes with the sweep idle, no result is left in the queue when the sweep
@@ -570,7 +584,9 @@ and the model decides which.
        low during reset, idle and ready after it, then two solves from a clean start.
    * - ``stop``
      - ``stop_i`` raised as ev_seq drives it and held until the done: while idle
-       with a command waiting (40 cycles, not taken), during the t_i stream, before
+       with a command waiting (raised a cycle ahead of it and held 40 cycles, not
+       taken), with the command in the same cycle (taken, then stopped), during the
+       t_i stream, before
        its first coefficient and after two (it ends, no second done), on the first to third entry into every phase of the
        controller (the Newton and quotient phases with an r_0 of degree T - 5), in
        the middle of the r_0 column and before its first coefficient, with an
@@ -581,7 +597,7 @@ and the model decides which.
        of the stop, the pass in flight and the column, then no stream, not busy and
        ready, and a normal solve follows it. The monitor fails a pass request that
        rises while ``stop_i`` is high, a withdrawn request and a ready command
-       under the stop.
+       in the second cycle of a stop or later.
    * - ``perf``
      - T = 256 with 1, 16 and 128 errors, printed beside the model's count.
 

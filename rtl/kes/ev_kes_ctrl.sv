@@ -407,77 +407,88 @@ module ev_kes_ctrl #(
   assign lambda_lg_half_o = lg_half_q;
 
   // Sequence
+  phase_e phase_d;
+  logic   started_d;
+
+  always_comb begin
+    phase_d   = phase_q;
+    started_d = started_q;
+    case (phase_q)
+      PhIdle: begin
+        started_d = 1'b0;
+        if (cmd_valid_i && cmd_ready_o) phase_d = PhClear;
+      end
+      PhCheck: begin
+        started_d = 1'b0;
+        phase_d   = solved ? PhDone : PhPeek;
+      end
+      PhRotate: begin
+        started_d = 1'b0;
+        if (!track_busy_i) phase_d = PhCheck;
+      end
+      PhDone: begin
+        started_d = 1'b0;
+        phase_d   = (fail_q || stopping) ? PhIdle : PhStream;
+      end
+      PhStop: begin
+        started_d = 1'b0;
+        if (drained) phase_d = PhDone;
+      end
+      default: begin
+        if (launch) started_d = 1'b1;
+        else if (action_done) begin
+          started_d = 1'b0;
+          case (phase_q)
+            PhClear: if (last_clear_block) phase_d = PhInitA;
+            PhInitA: phase_d = PhInitT;
+            PhInitT: phase_d = PhLoad;
+            PhLoad: phase_d = PhCheck;
+            PhPeek: phase_d = PhLambda;
+            PhLambda: phase_d = direct_q ? PhFirstFwd : PhMu;
+            PhMu: phase_d = PhFirstFwd;
+            PhFirstFwd: begin
+              if (direct_q) phase_d = PhUpdateR;
+              else phase_d = (newton_left_q != '0) ? PhNewtonMul : PhQuotMul;
+            end
+            PhNewtonMul: phase_d = PhNewtonInv;
+            PhNewtonInv: phase_d = PhNewtonShift;
+            PhNewtonShift: phase_d = PhNewtonFwd;
+            PhNewtonFwd: phase_d = (newton_left_q == 4'd1) ? PhQuotMul : PhNewtonMul;
+            PhQuotMul: phase_d = PhQuotInv;
+            PhQuotInv: phase_d = PhQuotShift;
+            PhQuotShift: phase_d = PhQuotFwd;
+            PhQuotFwd: phase_d = PhUpdateR;
+            PhUpdateR: phase_d = PhUpdateT;
+            PhUpdateT: phase_d = PhFinalInv;
+            PhFinalInv: phase_d = PhAddT;
+            PhAddT: phase_d = PhCopyT;
+            PhCopyT: phase_d = PhMoveT;
+            PhMoveT: phase_d = PhRotate;
+            default: phase_d = PhIdle;
+          endcase
+        end
+      end
+    endcase
+    if (stopping && stoppable) begin
+      phase_d   = PhStop;
+      started_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q   <= PhIdle;
       started_q <= 1'b0;
     end else begin
-      case (phase_q)
-        PhIdle: begin
-          started_q <= 1'b0;
-          if (cmd_valid_i && cmd_ready_o) phase_q <= PhClear;
-        end
-        PhCheck: begin
-          started_q <= 1'b0;
-          phase_q   <= solved ? PhDone : PhPeek;
-        end
-        PhRotate: begin
-          started_q <= 1'b0;
-          if (!track_busy_i) phase_q <= PhCheck;
-        end
-        PhDone: begin
-          started_q <= 1'b0;
-          phase_q   <= (fail_q || stopping) ? PhIdle : PhStream;
-        end
-        PhStop: begin
-          started_q <= 1'b0;
-          if (drained) phase_q <= PhDone;
-        end
-        default: begin
-          if (launch) started_q <= 1'b1;
-          else if (action_done) begin
-            started_q <= 1'b0;
-            case (phase_q)
-              PhClear: if (last_clear_block) phase_q <= PhInitA;
-              PhInitA: phase_q <= PhInitT;
-              PhInitT: phase_q <= PhLoad;
-              PhLoad: phase_q <= PhCheck;
-              PhPeek: phase_q <= PhLambda;
-              PhLambda: phase_q <= direct_q ? PhFirstFwd : PhMu;
-              PhMu: phase_q <= PhFirstFwd;
-              PhFirstFwd: begin
-                if (direct_q) phase_q <= PhUpdateR;
-                else phase_q <= (newton_left_q != '0) ? PhNewtonMul : PhQuotMul;
-              end
-              PhNewtonMul: phase_q <= PhNewtonInv;
-              PhNewtonInv: phase_q <= PhNewtonShift;
-              PhNewtonShift: phase_q <= PhNewtonFwd;
-              PhNewtonFwd: phase_q <= (newton_left_q == 4'd1) ? PhQuotMul : PhNewtonMul;
-              PhQuotMul: phase_q <= PhQuotInv;
-              PhQuotInv: phase_q <= PhQuotShift;
-              PhQuotShift: phase_q <= PhQuotFwd;
-              PhQuotFwd: phase_q <= PhUpdateR;
-              PhUpdateR: phase_q <= PhUpdateT;
-              PhUpdateT: phase_q <= PhFinalInv;
-              PhFinalInv: phase_q <= PhAddT;
-              PhAddT: phase_q <= PhCopyT;
-              PhCopyT: phase_q <= PhMoveT;
-              PhMoveT: phase_q <= PhRotate;
-              default: phase_q <= PhIdle;
-            endcase
-          end
-        end
-      endcase
-      if (stopping && stoppable) begin
-        phase_q   <= PhStop;
-        started_q <= 1'b0;
-      end
+      phase_q   <= phase_d;
+      started_q <= started_d;
     end
   end
 
   // Stop: taken in any phase of the solve before its done. The solve waits for a pass already
   // requested, an inversion in flight, the tracker and the end of the r_0 column, which ev_seq
-  // always sends in full after the command.
+  // always sends in full after the command. The ready is a register, so a command can still be
+  // taken in the first cycle of a stop. stop_q follows stop_i while idle to stop that solve too.
   assign stopping = stop_i || stop_q;
   assign stoppable = !(phase_q inside {PhIdle, PhDone, PhStream, PhStop});
   assign drained = !xform_busy_i && !lambda_busy_q && !track_busy_i && !io_busy_i && column_done_q;
@@ -491,7 +502,7 @@ module ev_kes_ctrl #(
       column_done_q <= 1'b0;
       lambda_busy_q <= 1'b0;
     end else begin
-      if (phase_q == PhIdle) stop_q <= 1'b0;
+      if (phase_q == PhIdle) stop_q <= stop_i;
       else if (stop_i) stop_q <= 1'b1;
       if (cmd_valid_i && cmd_ready_o) column_done_q <= 1'b0;
       else if (coef_valid_i && coef_ready_i && coef_last_i) column_done_q <= 1'b1;
@@ -567,15 +578,16 @@ module ev_kes_ctrl #(
     endcase
   end
 
-  // Completion. The command is refused during reset and in the first cycle after it.
-  logic out_of_reset_q;
+  // Completion. The command is refused during reset and in the first cycle after it, and from
+  // the second cycle of a stop.
+  logic ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) out_of_reset_q <= 1'b0;
-    else out_of_reset_q <= 1'b1;
+    if (!rst_ni) ready_q <= 1'b0;
+    else ready_q <= (phase_d == PhIdle) && !stop_i;
   end
 
-  assign cmd_ready_o = out_of_reset_q && (phase_q == PhIdle) && !stop_i;
+  assign cmd_ready_o = ready_q;
   assign busy_o = (phase_q != PhIdle);
   assign done_valid_o = (phase_q == PhDone);
 
@@ -612,6 +624,13 @@ module ev_kes_ctrl #(
   else $error("ev_kes_ctrl: divisor degree not below the dividend's");
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |=> !done_valid_o)
   else $error("ev_kes_ctrl: done longer than one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_ready_o |-> phase_q == PhIdle)
+  else $error("ev_kes_ctrl: command ready outside idle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_i |=> !cmd_ready_o)
+  else $error("ev_kes_ctrl: command ready after a cycle of stop_i");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cmd_valid_i && cmd_ready_o && stop_i |=> stop_q && phase_q == PhClear)
+  else $error("ev_kes_ctrl: command taken under a stop without stopping its solve");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    phase_q == PhStop |-> !sweep_start_o && !xform_start_o && !load_o &&
                    !lambda_start_o && !stream_o)

@@ -234,6 +234,7 @@ module tb_ev_kes #(
   longint unsigned coef_last_cycle = 0;
   logic kes_pass_valid_q = 1'b0;
   logic kes_pass_taken_q = 1'b0;
+  logic stop_q = 1'b0;
   int stopped_waiting = 0;
 
   always @(posedge clk) begin
@@ -254,11 +255,13 @@ module tb_ev_kes #(
         $display("ERROR: pass request raised while stop_i is high at cycle %0d", cycle);
         errors++;
       end
-      if (stop && cmd_ready) begin
-        $display("ERROR: command ready while stop_i is high at cycle %0d", cycle);
+      // The ready is a register, so it falls in the second cycle of a stop
+      if (stop && stop_q && cmd_ready) begin
+        $display("ERROR: command ready in the second cycle of stop_i at cycle %0d", cycle);
         errors++;
       end
     end
+    stop_q <= stop;
     kes_pass_valid_q <= kes_pass_valid;
     kes_pass_taken_q <= kes_pass_valid && kes_pass_ready;
   end
@@ -285,7 +288,8 @@ module tb_ev_kes #(
   endfunction
 
   // Hooks of run_solve for the stop test: stop_i high for idle_stop cycles while the command
-  // waits, and stop_i raised after stream_stop_at locator coefficients
+  // waits (raised a cycle ahead of it, so that the ready has fallen), and stop_i raised after
+  // stream_stop_at locator coefficients
   int idle_stop = 0;
   int stream_stop_at = -1;
 
@@ -308,13 +312,16 @@ module tb_ev_kes #(
     int dones_before = dones;
 
     @(negedge clk);
+    if (idle_stop > 0) begin
+      stop = 1'b1;
+      @(negedge clk);
+    end
     cmd_valid = 1'b1;
     cmd = '0;
     cmd.lg_t = 4'(lg_t);
     cmd.lg_n = 4'(lg_n);
     cmd.erasures = 16'(erasures);
     if (idle_stop > 0) begin
-      stop = 1'b1;
       repeat (idle_stop) @(negedge clk);
       stop = 1'b0;
       if (dones != dones_before || kes_busy) begin
@@ -508,7 +515,8 @@ module tb_ev_kes #(
   typedef enum int {
     StopAtPhase,
     StopInPass,
-    StopPending
+    StopPending,
+    StopWithCommand
   } stop_kind_e;
 
   localparam int StopBound = 64;
@@ -549,6 +557,7 @@ module tb_ev_kes #(
   int stop_pending = 0;
   int stop_mid_column = 0;
   int stop_before_column = 0;
+  int stop_with_command = 0;
   longint unsigned stop_worst = 0;
 
   function automatic int ctrl_phase();
@@ -619,7 +628,6 @@ module tb_ev_kes #(
     cmd.lg_t = 4'(code.r);
     cmd.lg_n = 4'(code.lg_big_n);
     cmd.erasures = 16'(erasures);
-    do @(posedge clk); while (!cmd_ready);
     dones_before = dones;
     passes_before = passes;
     coefs_taken = 0;
@@ -629,6 +637,22 @@ module tb_ev_kes #(
     stop_cycle = 0;
     phase_at_stop = -1;
     column_started = 0;
+    // The stop rises with a command that the registered ready still takes
+    if (kind == StopWithCommand) begin
+      if (!cmd_ready) begin
+        $display("ERROR: %s: not ready before the stop", label);
+        errors++;
+      end
+      stop = 1'b1;
+      stopped = 1;
+      stop_cycle = cycle;
+      phase_at_stop = ctrl_phase();
+    end
+    do @(posedge clk); while (!cmd_ready);
+    if (kind == StopWithCommand && cycle != stop_cycle) begin
+      $display("ERROR: %s: command not taken in the first cycle of the stop", label);
+      errors++;
+    end
     @(negedge clk);
     cmd_valid = 1'b0;
 
@@ -750,6 +774,7 @@ module tb_ev_kes #(
       if (phase_at_stop >= 0) stop_phase_hits[phase_at_stop]++;
       if (kind == StopInPass) stop_in_pass++;
       if (kind == StopPending) stop_pending++;
+      if (kind == StopWithCommand) stop_with_command++;
       if (phase_at_stop == 4 && coefs_at_stop > 0 && coefs_at_stop < t) stop_mid_column++;
       if (!column_started) stop_before_column++;
       $display("%s%s", $sformatf("stop: %s in phase %s, %0d of %0d coefficients taken,",
@@ -1003,13 +1028,17 @@ module tb_ev_kes #(
         // Mid-column and before the column
         run_stop_case(64, 48, 0, 6, StopAtPhase, 4, 0, 9);
         run_stop_case(64, 48, 0, 6, StopAtPhase, 1, 0, 0);
-        // A pass in flight, and a pass request waiting for the grant
+        // A command taken in the first cycle of a stop
+        run_stop_case(64, 48, 0, 6, StopWithCommand, 0, 0, 0);
+        run_case(32, 24, 0, 4);
+        // A pass in flight, and a pass request waiting for the grant, early enough that every
+        // solve reaches it
         repeat (6) begin
-          run_stop_case(256, 192, 4, 25, StopInPass, 0, $urandom_range(150), 0);
+          run_stop_case(256, 192, 4, 25, StopInPass, 0, $urandom_range(100), 0);
           run_case(32, 24, 0, 4);
         end
         repeat (4) begin
-          run_stop_case(256, 192, 4, 25, StopPending, 0, $urandom_range(150), 0);
+          run_stop_case(256, 192, 4, 25, StopPending, 0, $urandom_range(100), 0);
           run_case(32, 24, 0, 4);
         end
         // The largest transforms
@@ -1023,10 +1052,10 @@ module tb_ev_kes #(
           end
         end
         if (stop_in_pass == 0 || stop_pending == 0 || stop_mid_column == 0 ||
-            stop_before_column == 0) begin
+            stop_before_column == 0 || stop_with_command == 0) begin
           $display(
-              "ERROR: stop cases missing: %0d in a pass, %0d waiting, %0d mid-column, %0d before",
-              stop_in_pass, stop_pending, stop_mid_column, stop_before_column);
+              "ERROR: stop cases missing: %0d in a pass, %0d waiting, %0d mid-column, %0d before, %0d with the command",
+              stop_in_pass, stop_pending, stop_mid_column, stop_before_column, stop_with_command);
           errors++;
         end
         $display(
