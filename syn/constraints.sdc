@@ -84,3 +84,9 @@ set_load 4.0 $data_outputs
 # deassertion reaches the rest of the block only through the synchronizer flops,
 # so no path from the pin is timed against clk_i.
 set_false_path -from [get_ports rst_ni]
+# qreqn_i may come from another clock domain and goes straight into the two-flop
+# synchronizer of ev_pwr, so only the synchronizer's second flop is timed against clk_i.
+set qreqn_ports [get_ports -quiet qreqn_i]
+if {[llength $qreqn_ports] > 0} {
+  set_false_path -from $qreqn_ports
+}
