@@ -63,8 +63,8 @@ Missed or reduced figures
    * - Figure
      - Reason
    * - REPAIR solve time
-     - A solve at n - k = 256 takes 2,060, 26,115 and 211,965 cycles for 1, 16 and
-       128 errors at 16 lanes (``make kes-unit``, test ``perf``), 1.43, 1.13 and 1.15
+     - A solve at n - k = 256 takes 2,072, 26,307 and 213,501 cycles for 1, 16 and
+       128 errors at 16 lanes (``make kes-unit``, test ``perf``), 1.44, 1.14 and 1.16
        times the model's solver count of 1,440, 23,040 and 184,320 cycles. There is
        no target for it.
    * - VERIFY with bad columns
@@ -100,7 +100,9 @@ Missed or reduced figures
        implementation notes, Continuous integration time.
    * - Pass overhead
      - One pass is in flight at a time, and each costs about 20 cycles of drain and
-       set-up, 3 more with ev_fix on the path. A write-out pass also ends by draining
+       set-up, 4 more with ev_fix on the path. The registered buffer-port request of
+       ev_kes and ev_seq_route adds about one more cycle to a pass that stores through
+       that port (worked out from ev_xform's pass formulas, not measured). A write-out pass also ends by draining
        its last transposer block, up to 256 beats, so a whole-half three-layer
        write-out averages 15.50 butterflies per cycle against 16.00 in steady state
        (``make test-xform``).
@@ -120,33 +122,31 @@ Weaknesses found by review
        codeword. The model shows it on (16, 8) at m = 8, where 40 of 400 stripes
        beyond the bound ended on another codeword. What is kept is that every
        written column is a codeword.
-   * - VERIFY beyond its bound
-     - ev_loc refuses a root search that would take the suspects past n - k, so
-       VERIFY counts that column as unlocated where the reference model adds the
-       roots to the suspects. Within min(n - k, 256)/2 bad shards it cannot happen.
-       ``tb-test-verify_bound`` compares every outcome beyond the bound with the
-       model and found no such stripe.
    * - Area of the decode units
      - ev_loc keeps a working store of 64 Ki symbols, and ev_rdma (bad and located
        rows) and ev_seq (live rows) keep 4,096-bit bitmaps in flops.
    * - Timing of the decode and write-out units
-     - Paths to watch: ev_fix's Forney multiply in the cycle its factors arrive (a
-       stage of its own needs a longer scratchpad latency at ev_top), ev_kes's store
-       request path (router, its own multiplexer, the packing map, the crossbar),
-       which has no register because the buffer port's read latency is fixed, ev_kes's
-       ``stop_i`` to ``cmd_ready_o`` (combinational, driven from a register in
-       ev_seq), the transposer's write crossbar and 8-to-1 read unskew, and
-       ev_wdma's ready for beats that reuse a run's address. ev_fix, ev_kes and
-       ev_seq meet 360 MHz after synthesis; ev_loc, ev_xform and ev_wdma have no
-       figure on the current RTL.
-   * - Q-channel input
-     - ``qreqn_i`` is taken as synchronous to ``clk_i``. There is no synchronizer.
-   * - Power test tolerances
-     - The power tests allow the AXI4-Lite readys two cycles to fall after QREQn falls,
-       where the host interface says one, and the enables 64 + 4 cycles after the last
-       write response. Each enable is checked against ev_top's activity net, so a
-       missing activity term shows only through a wrong result or bus traffic, as the
-       ev_spad read FIFO case did before it was fixed.
+     - ev_fix's Forney multiply now has a stage of its own (``FixLatency`` 4), ev_kes
+       registers its buffer-port request and its ``cmd_ready_o``, and ev_wdma's beat
+       and status readys come from a skid register. ``synth-unit-kes`` and
+       ``synth-unit-fix`` have figures only from before these changes (+915 ps and
+       +931 ps). In ev_kes, ``stop_i`` to ``pass_valid_o`` and to ``done_o`` stay
+       combinational. After its change ``synth-unit-wdma`` meets 360 MHz with 44 ps to
+       spare on ``job_stop_i`` through the issue stage's cancel check to ``aw_o``, which
+       needs a register or a balanced OR tree. ``synth-unit-xform`` (+1,319 ps) found
+       neither the transposer's write crossbar nor its read unskew among the worst paths.
+       ``synth-unit-spad``, ``-seq``, ``-rdma``, ``-csr``, ``-twid`` and ``-pwr`` were not
+       run on the current RTL, and ``synth-unit-loc`` has never finished.
+   * - Gating assertions
+     - The assertions at the end of ev_top that no valid reaches a gated unit while its
+       enable is low list each unit's valids by hand, so a new port must be added to
+       them. Level inputs (``array_half``, the bad-row maps, ``fix_cfg``) are not
+       checked against the enables.
+   * - Power test with reset
+     - ``tb-test-power_reset`` fails its exact check that every register ready is high
+       three cycles after QREQn rises, in the rounds where reset is released with
+       QREQn high. The other checks of the test pass. The cause was not found, and the
+       test is in ``dv/tb/known_failures.txt``.
    * - Abort and reset in a solve
      - ``tb-test-repair_stop`` and ``tb-test-verify_stop`` find the solve through
        ev_kes's activity bit, which is also high while a command or a coefficient is
@@ -156,17 +156,28 @@ Weaknesses found by review
    * - Decode programs in the ev_seq unit testbench
      - The unit testbench ties off the ev_loc, ev_kes and ev_fix ports, so RECOVER,
        DELTA and REPAIR are tested at the top level only.
-   * - ev_csr abort in the cycle of a fetch grant
-     - A planted fault in the discard flag, when an abort lands in the same cycle as
-       that queue's descriptor fetch grant, was not caught by the unit tests. An
-       assertion guards the case, but no test reaches that exact cycle.
-   * - Ring-order proofs
-     - After the dispatch overlap, ``pdr_q2_r2_abort_owner`` and
-       ``pdr_q2_r2_dispatch_entry`` timed out at 900 s (the bounded proofs hold
-       both), so ``make formal-ring`` fails on them. The overlap itself needs a
-       four-slot completion ring and has bounded proofs only. ``bmc_q3_r2`` and the
-       other unbounded tasks were not rerun after the change. ``make formal`` is not
-       in CI.
+   * - Formal proofs outside CI
+     - ``make formal-ci`` runs the proofs that close in minutes. The ring tasks
+       ``record_owner``, ``dispatch_entry``, ``abort_forward``, ``fetch_single``,
+       ``abort_held``, ``ack_clean``, ``ack_expected``, ``fetch_stable``,
+       ``dispatch_enabled`` and ``fetch_enabled``, the ring BMC tasks and the ev_wdma
+       cover run only in ``make formal``, because each took from several minutes to
+       past its 900 s limit on a loaded machine. ``dispatch_entry`` passed alone in
+       413 s, ``dispatch_enabled`` and ``fetch_enabled`` timed out before their lemma
+       was added and were not run with it, ``ack_expected`` and ``fetch_stable`` were
+       not rerun after the dispatch overlap, and ``bmc_q3_r2`` now runs to 24 cycles
+       with no cover at that size. ``make formal`` as a whole has not been run to the
+       end.
+   * - Lemmas of the ring proofs
+     - ``abort_owner`` and ``dispatch_entry`` are unbounded only together with lemma
+       assertions on ev_csr's internal state, which are proved in the same task.
+   * - ev_wdma stop proof
+     - Bounded at 20 cycles (abc bmc3), because abc pdr had not decided it after 20
+       minutes. It tells a record write from a data write by address, and checks
+       neither the record's W data nor that every record is answered. Its cover had not
+       reached the answer to a record taken after the acknowledgement. In the unit
+       stop test a status command follows each stop and ends the checker's watch, so
+       the no-write check may never be active there.
    * - Bank-map proof scope
      - ``formal-bank-map`` proves the access shapes against the package's bank
        function. The RTL crossbar is checked against the same property by a
@@ -177,14 +188,17 @@ Weaknesses found by review
        assertions (568, 596 and 539).
    * - Top-level lane counts
      - The top-level tests run the default build. Other lane counts and m = 8 are
-       reached at the top level only by ``make sweep`` and its CI subset, which run
-       ENCODE, descriptor validation and VERIFY on random stripes.
+       reached at the top level only by ``make sweep`` and ``sweep-ci``, which now run
+       every job type. ``make sweep`` at its 36 points has not been run with the
+       DELTA, RECOVER and REPAIR tests.
    * - Write checks of the testbench
-     - The memory model's checks on WLAST and burst length have not been seen to
-       fire, because the self-test plants no such fault. The write check takes a
-       burst's buffer from its first strobed byte, does not require contiguous
-       strobes, and cannot tell the running job's buffers from those of a job queued
-       behind it.
+     - The write check finds the running job from each job's first read. A queued job
+       whose inputs share a line with the running job's counts as started, so a write
+       into its buffers is not flagged. The self-test shows that the WLAST and
+       burst-length checks fire on planted faults, but was not run with a check
+       removed.
    * - Constant tables and flop arrays
-     - ev_kes's s_r table is exactly 4,096 bits, the flow's memory limit. The scan
-       for flop arrays of 4,096 bits or more was not repeated on this RTL.
+     - ev_kes's s_r table is exactly 4,096 bits, the flow's memory limit. An elaboration
+       of the current RTL found three registers of 4,096 bits in the default build,
+       ev_rdma's bad and located bitmaps and ev_seq's live-row bitmap (see the
+       implementation notes, Flop arrays), and none in the layout build.

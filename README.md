@@ -68,12 +68,15 @@ block. The register header for software is `sw/ev_regs.h`. The specification is 
 | `make lint` | Verilator `-Wall` and slang on each unit and on both shipped builds |
 | `make elab` | Yosys elaboration of both builds: no unintended latch, loop, undriven or multiply driven net |
 | `make -j8 mutants` | deliberate one-line RTL faults (test bugs planted in a copy of the tree), each run against the test that must catch it |
-| `make coverage` | line and toggle coverage of a subset of the top-level tests, per unit (not in CI) |
-| `make formal` | every SymbiYosys proof |
-| `make sweep` | top-level ENCODE and descriptor validation at every point of m in {8, 16}, lanes in {4, 8, 16, 32} and maximum lg n 6 to 12 (6 to 7 for m = 8); `make test` runs the subset `sweep-ci`: m = 8 with 4 lanes and lg n 7, m = 16 with 32 lanes and lg n 9, m = 16 with 8 lanes and lg n 6 |
-| `make synth`, `make pnr` | synthesis and the OpenROAD flow on ASAP7, outside CI |
+| `make coverage` | runs `make test` with line, branch and cover-point collection and reports each unit and the whole block against 90 %; a shortfall fails unless `dv/cov/known_shortfalls.txt` lists it |
+| `make formal-ci` | the SymbiYosys proofs that close in minutes: bank map, ev_seq_route ownership, the ev_wdma stop proof (bounded), and eleven ring tasks |
+| `make formal` | every SymbiYosys proof, the long ring tasks and the ev_wdma cover included (not in CI) |
+| `make sweep` | top-level ENCODE, DELTA, VERIFY, RECOVER, REPAIR and descriptor validation on random stripes sized to the build, at every point of m in {8, 16}, lanes in {4, 8, 16, 32} and maximum lg n 6 to 12 (6 to 7 for m = 8); `make test` runs the subset `sweep-ci`: m = 8 with 4 lanes and lg n 7, m = 16 with 32 lanes and lg n 9, m = 16 with 8 lanes and lg n 6 |
+| `make synth`, `make pnr` | synthesis of the default build module by module, and the layout build laid out part by part through the OpenROAD flow on ASAP7, outside CI |
+| `make gate`, `make gate-reset` | the synthesized netlist in one ENCODE and one RECOVER top-level test (Verilator), and its exit from reset from X (Icarus); `GATE_BUILD=layout` takes the layout build's netlist from `make synth-layout`; outside CI |
 
 `.ci/run` installs what the tests need (galois from PyPI, z3 and ccache when missing) and runs
-`make ci`, which is `make lint`, `make test`, `make elab` and `make mutants` in one make.
+`make ci`, which is `make lint`, `make test`, `make elab`, `make formal-ci`, `make coverage` and
+`make mutants` in one make.
 It expects Verilator 5.052, Yosys with read_slang, SymbiYosys, slang and Verible on the
 PATH.
