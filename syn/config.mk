@@ -57,6 +57,8 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export PDN_TCL = $(EV_ROOT)/syn/pdn.tcl
+# A part with more ports than its core edge holds gets a larger core
+export PRE_FLOORPLAN_TCL = $(EV_ROOT)/syn/floorplan.tcl
 # Keep the macros off the die edge. The AXI ports put about 1,750 pins around it, and
 # macros packed against the edge trap the port logic behind them, where the detailed
 # placer cannot legalize it.

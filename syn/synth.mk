@@ -71,20 +71,16 @@ $(addprefix synth-unit-,$(SYN_UNITS)): synth-unit-%: syn-tools
 	$(ORFS_MAKE) $(call syn_unit_args,$*) RUN_SCRIPT=$(SYN_TIMING) RUN_LOG_NAME_STEM=ev_timing run
 	$(SYN_CHECK) synth-unit-$* $(call syn_unit_summary,$*)
 
-# Layout build, routed and timed with extracted parasitics
-SYN_LAYOUT_ARGS = WORK_HOME=$(SYN_BUILD)/layout
-SYN_LAYOUT_SUMMARY = $(SYN_BUILD)/layout/reports/asap7/ev_top_layout/base/ev_summary_final.txt
+# Layout build, part by part. make -k takes every part through the flow past one that
+# fails, and the table then fails on it.
+PNR_REPORT := syn/pnr_report.sh
 
 pnr: syn-tools
-	@test -f rtl/ev_top.f || { echo "pnr: rtl/ev_top.f is missing"; exit 1; }
-	$(ORFS_MAKE) $(SYN_LAYOUT_ARGS) finish
+	-$(MAKE) --no-print-directory -k pnr-parts
 	$(MAKE) --no-print-directory pnr-report
 
-pnr-report: syn-tools
-	rm -f $(SYN_LAYOUT_SUMMARY)
-	EV_STAGE=final $(ORFS_MAKE) $(SYN_LAYOUT_ARGS) RUN_SCRIPT=$(SYN_TIMING) \
-		RUN_LOG_NAME_STEM=ev_timing_final run
-	$(SYN_CHECK) pnr $(SYN_LAYOUT_SUMMARY) unrouted_nets drc_errors
+pnr-report:
+	$(PNR_REPORT) $(PNR_PART_DIR) $(PNR_PART_NAMES)
 
 # Layout partition. The layout build is laid out in parts of at most about 40,000 cells:
 # each unit alone, and a unit over that limit as its largest submodule plus the rest.
@@ -112,7 +108,8 @@ pnr_part_args = WORK_HOME=$(PNR_PART_DIR)/$1 DESIGN_NAME=ev_part_$1 \
 pnr_part_report = $(PNR_PART_DIR)/$1/reports/asap7/ev_part_$1/base/ev_summary_$2.txt
 
 .PHONY: $(addprefix pnr-part-netlist-,$(PNR_PART_NAMES)) \
-	$(addprefix synth-part-,$(PNR_PART_NAMES)) $(addprefix pnr-part-,$(PNR_PART_NAMES))
+	$(addprefix synth-part-,$(PNR_PART_NAMES)) $(addprefix pnr-part-,$(PNR_PART_NAMES)) \
+	$(addprefix pnr-part-timing-,$(PNR_PART_NAMES))
 
 $(addprefix pnr-part-netlist-,$(PNR_PART_NAMES)): pnr-part-netlist-%: syn-tools
 	@mkdir -p $(PNR_PART_DIR)
@@ -133,9 +130,14 @@ $(addprefix synth-part-,$(PNR_PART_NAMES)): synth-part-%: pnr-part-netlist-%
 $(addprefix pnr-part-,$(PNR_PART_NAMES)): pnr-part-%: pnr-part-netlist-%
 	rm -f $(call pnr_part_report,$*,final)
 	$(ORFS_MAKE) $(call pnr_part_args,$*) finish
+	$(MAKE) --no-print-directory pnr-part-timing-$*
+
+$(addprefix pnr-part-timing-,$(PNR_PART_NAMES)): pnr-part-timing-%: syn-tools
+	rm -f $(call pnr_part_report,$*,final)
 	EV_STAGE=final $(ORFS_MAKE) $(call pnr_part_args,$*) RUN_SCRIPT=$(SYN_TIMING) \
 		RUN_LOG_NAME_STEM=ev_timing_final run
-	$(SYN_CHECK) pnr-part-$* $(call pnr_part_report,$*,final) unrouted_nets drc_errors
+	$(SYN_CHECK) pnr-part-$* $(call pnr_part_report,$*,final) core_um2 utilization_pct \
+		unrouted_nets drc_errors
 
 .PHONY: synth-parts pnr-parts
 synth-parts: $(addprefix synth-part-,$(PNR_PART_NAMES))

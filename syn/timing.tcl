@@ -56,12 +56,19 @@ foreach inst [$block getInsts] {
     * [ord::dbu_to_microns [$master getHeight]]}]
 }
 
+set core [$block getCoreArea]
+set core_area [expr {[ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]]}]
+
 set out [open $summary w]
 puts $out "design $::env(DESIGN_NAME)"
 puts $out "stage $stage"
 puts $out "cells $cells"
 puts $out "macros $macros"
 puts $out [format "area_um2 %.1f" $area]
+if {$core_area > 0} {
+  puts $out [format "core_um2 %.1f" $core_area]
+  puts $out [format "utilization_pct %.1f" [expr {100.0 * $area / $core_area}]]
+}
 foreach corner {WC BC} {
   puts $out [format "setup_%s_ps %.1f" $corner [sta::worst_slack -corner $corner -max]]
   puts $out [format "hold_%s_ps %.1f" $corner [sta::worst_slack -corner $corner -min]]
