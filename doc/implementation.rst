@@ -53,17 +53,21 @@ a step of the flow that stops.
      - Cuts one part of the layout build out (see Layout partition), synthesizes and
        times it at both corners, and prints its size.
    * - ``make pnr-part-PART``
-     - Takes one part through the whole flow to a routed design, then times it with
-       extracted parasitics and checks it like ``make pnr-report``.
+     - Takes one part through the whole flow to a routed design, then runs
+       ``make pnr-part-timing-PART``.
+   * - ``make pnr-part-timing-PART``
+     - Times a routed part with extracted parasitics at both corners, writes its
+       summary and checks it. Fails on an unrouted net, a router DRC violation, or a
+       negative setup or hold slack at either corner.
    * - ``make synth-parts``, ``make pnr-parts``
      - Every part in turn.
    * - ``make pnr``
-     - Runs the whole layout build through the flow, then ``make pnr-report``. It is
-       kept for reference, since the build is over the size that lays out.
+     - Takes every part through the flow, going on past a part that fails, then runs
+       ``make pnr-report``.
    * - ``make pnr-report``
-     - Times the routed layout build with extracted parasitics and checks it. Fails
-       on an unrouted net, a router DRC violation, or a negative setup or hold slack
-       at either corner.
+     - Reads the summary of every part into one table (``syn/pnr_report.sh``). Fails on
+       a missing summary, a missing figure or a line it does not parse, and on any
+       violation in a part.
 
 Extra flow variables go in ``SYN_ORFS_ARGS``, for example
 ``make synth SYN_ORFS_ARGS=ABC_AREA=1``.
@@ -123,6 +127,10 @@ Constraints
      - 833 ps (30 %) and 139 ps (5 %)
    * - Output delay, maximum and minimum
      - 833 ps (30 %) and 0 ps
+   * - Maximum input and output delay of a port between layout parts
+     - 1,389 ps (50 %), minimum as for the block's ports
+   * - Output port of a layout part that passes ``clk_i`` on to a part cut out of it
+     - No delay
    * - Input drive
      - ``BUFx2_ASAP7_75t_R``
    * - Output load
@@ -133,7 +141,9 @@ Constraints
 
 The port budgets assume the AXI fabric and the register bus are registered on their
 side. A path from an input straight to an output gets the 1,111 ps left between the
-two budgets.
+two budgets. The ports between layout parts (see Layout partition) get half the cycle
+on each side, so a path from a flop in one part to a flop in another fits in one cycle
+whatever each side does with its half.
 
 How timing is measured
 ----------------------

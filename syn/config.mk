@@ -64,6 +64,13 @@ export PRE_FLOORPLAN_TCL = $(EV_ROOT)/syn/floorplan.tcl
 # placer cannot legalize it.
 export RTLMP_BOUNDARY_WT = 0
 
+# Timing repair. The repair after global route reroutes after every move, and on a loaded
+# machine it ran for over an hour on a part whose only failing paths were combinational
+# from port to port, which no resizing fixes. We skip it and repair hold after clock tree
+# synthesis with 20 ps to spare for the routed wires instead.
+export SKIP_INCREMENTAL_REPAIR = 1
+export HOLD_SLACK_MARGIN = 20
+
 # Layout parts with macros. The macro placer lines the macros up along one edge, and
 # with the default 2 um halos the gap between two macros holds no standard-cell row
 # (rows start MACRO_ROWS_HALO_X from a macro), so clock buffers placed there cannot be
