@@ -82,11 +82,11 @@ finished on the default build after 70 minutes. Without it the coarse pass of
 ``make synth`` takes about five minutes. The platform's
 adder map is switched off (an empty ``ADDER_MAP_FILE``) because it places HAxp5 half
 adders, which the platform otherwise keeps out of the design. Macros get a 2 um
-halo, and ``GDS_ALLOW_EMPTY`` covers the fakeram macros, which have no layout. The
+halo (6 um in the layout parts with macros, see Floorplan of a part), and ``GDS_ALLOW_EMPTY`` covers the fakeram macros, which have no layout. The
 power grid (``syn/pdn.tcl``) is the platform's with the M5 straps at a 2.16 um pitch
 instead of 5.4 um. A ``fakeram_512x8`` is 4.18 um wide, and at the platform pitch one
 can sit between two M5 straps, where its M4 power rails get no via and the grid step
-stops (see Layout build).
+stops.
 
 The flow refuses an inferred memory over ``SYNTH_MEMORY_MAX_BITS`` bits, and it counts
 constant tables as well, which Yosys turns into read-only memories before it maps them
@@ -415,27 +415,16 @@ that is not shared to give figures.
 Layout build
 ------------
 
-The layout build synthesizes to 214,072 cells (228,688 after the flow's buffering),
-36,382 flops and 49 macros (48 ``fakeram_512x8`` and one ``fakeram_256x64``), with
-38,663 um^2 of cells and macros. That is more than five times the 40,000 cells past
-which a block is laid out in parts, and most of it does not shrink with the lane count.
-The 512-bit AXI beat sets the size of the DMA FIFOs and realigners and of the two block
-buffers in the transposer of ``ev_xform`` (8,192 of its 11,111 flops).
-
-Two runs of ``make pnr`` on the whole layout build have been made. The first, with
-``SYNTH_MEMORY_MAX_BITS=8192``, stopped in detailed placement, because the macro placer
-had packed the macros against the die edge, where the AXI ports place about 1,750
-pins, and 79 port cells were trapped behind them. The configuration now keeps macros
-off the edge (``RTLMP_BOUNDARY_WT = 0``). The second run, with ``SYN_THREADS=2``,
-synthesized 215,826 cells and
-completed the floorplan (39,569 um^2 of cells at 41 % utilization, worst setup slack
-still -2,612 ps after the floorplan's timing repair, with 14,594 endpoints failing,
-which is the unbuffered reset net at that stage), macro placement and tap cells. The
-power grid step then stopped with PDN-0233, because the macro grid of one parity-buffer
-``fakeram_512x8`` held no shapes or vias. That is the strap pitch problem that
-``syn/pdn.tcl`` now fixes (see Flow settings). The run took about 45 minutes to that
-point. No run of the whole build has reached placement of the standard cells since, and
-none will be started, since it is over the size that lays out.
+On the RTL before the decode units the layout build synthesized to 214,072 cells
+(228,688 after the flow's buffering), 36,382 flops and 49 macros (48
+``fakeram_512x8`` and one ``fakeram_256x64``), with 38,663 um^2 of cells and macros.
+That is more than five times the 40,000 cells past which a block is laid out in parts,
+and most of it does not shrink with the lane count, because the 512-bit AXI beat sets
+the size of the DMA FIFOs and realigners. The whole build is therefore not laid out.
+Its two earlier runs stopped in detailed placement and at the power grid, and two
+settings come from them: the macros are kept off the die edge
+(``RTLMP_BOUNDARY_WT = 0``), where the AXI ports would trap port logic behind them, and
+the M5 straps of the power grid are closer (see Flow settings).
 
 Layout partition
 ----------------
@@ -451,181 +440,276 @@ every part as a module of its own, flattens the chosen one, and turns each part 
 inside it into ports (Yosys ``expose -evert``). For example, the ``rdma`` part is
 ``u_top.u_rdma`` with ``u_ret`` and ``u_align`` removed and their connections made
 ports of it. The part is written out as elaborated RTL and then goes through the whole
-flow like any design. The SDC gives every port of every part the same budgets as the
-ports of the block (30 % of the cycle outside, as maximum input and output delay, 5 %
-minimum input delay). Note that this does not make a path across a cut safe. Each side
-may use 70 % of the cycle, so the two halves of a path between parts can add up to more
-than a cycle. Such a path is safe when one side is little more than a flop, and it has
-to be checked when the parts are assembled, which is not done yet. Half the cycle on
-each side of the ports between parts would guarantee it, and is not applied.
+flow like any design.
 
-The cells below are after synthesis and the pre-placement buffering of
-``make synth-part-PART``, on the RTL as committed before the decode units. ``loc``,
-``kes`` and ``fix`` are therefore not in the table yet.
+Budgets at a cut
+~~~~~~~~~~~~~~~~
+
+Every port of a part below the top is a cut, and so is every port of the top part that
+is named after an instance path (``u_top.u_csr.irq_o``, for example). A cut port gets
+half the cycle outside as its maximum input and output delay, and the block's own
+ports keep their 30 % (see Constraints). A path from a flop in one part to a flop in
+another then fits in one cycle. We read the budgets back from the SDC that the flow
+writes for the top part (``make synth-part-top`` on ``b940b75``): 648 input and 832
+output bits of the block at 833 ps, 9,553 input and 10,393 output bits of cuts at
+1,389 ps, and the ten clocks passed on to the parts without a delay.
+
+A path that enters a part at one cut port and leaves it at another without passing a
+flop has no time left under these budgets, so it fails at every corner whatever the
+flow does. Two kinds turn up:
+
+* A wire in ``ev_top`` from one unit to another. It passes through the top part from
+  port to port, with only the port buffers on it.
+* A combinational path from an input to an output of a unit, such as a request valid
+  passed on to the next unit in the same cycle.
+
+These paths need a flop on one side of the cut in the RTL. The ones found so far:
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 34 12 8 12 14
+   :widths: 14 46 14 26
+
+   * - Part
+     - Path
+     - WC setup slack
+     - Measured
+   * - ``top``
+     - ``u_top.u_xform.twid_req_valid_o`` to ``u_top.u_twid.twid_req_valid_i``, a wire
+       in ``ev_top`` (every other wire between two units is the same)
+     - -56 ps
+     - ``make synth-part-top``, ideal clock, no wires
+   * - ``fix``
+     - ``xf_req_valid_i`` to ``forney_req_valid_o``, two AND gates
+     - -165 ps
+     - ``make pnr-part-fix``, after clock tree synthesis
+   * - ``fix``
+     - ``xf_req_i`` to ``forney_req_row_o``, 64 bits
+     - -93 ps
+     - as above
+   * - ``loc_forney``
+     - ``start_i`` to ``done_o``, three AND gates
+     - -256 ps
+     - ``make pnr-part-loc_forney``, after clock tree synthesis
+   * - ``loc_forney``
+     - ``read_mask_i`` and ``tile_i`` to ``acc_o``, 140 bits
+     - -103 ps
+     - as above
+
+Floorplan of a part
+~~~~~~~~~~~~~~~~~~~
+
+A part is a square core at 40 % utilization with a 2 um margin, placed at a density of
+0.55. Three kinds of part get more room:
+
+* Parts with macros (``spad``, ``seq``, ``rdma``, ``xform_transpose``, ``loc_store``,
+  ``kes``, listed as ``EV_MACRO_PARTS`` in ``syn/config.mk``) get a 6 um halo around
+  each macro and 30 % utilization. The macro placer lines the macros up along one edge.
+  With the platform's 2 um halos two neighbours are 4 um apart, and since the rows
+  start 2 um from a macro the gap holds no row. A clock buffer placed there cannot be
+  legalized, and that is where the ``seq`` part stopped in clock tree synthesis
+  (DPL-0036). A 6 um halo leaves 8 um of rows in every gap. The platform's own 10 um
+  left too little room for the cells at 40 % (MPL-0065).
+* Parts with many ports get a larger core from ``syn/floorplan.tcl``, which runs before
+  the floorplan. The pin placer puts a pin on every second M4 or M5 track, about ten
+  to a micron of die edge, and the hook lowers the utilization until the pins fill at
+  most three quarters of the edge. The top part has 21,437 ports and gets a 715 um die
+  at 0.17 % utilization. The other parts fit at their utilization.
+
+The flow repairs timing after placement and after clock tree synthesis, where hold is
+repaired with 20 ps to spare, but not after global route. That repair reroutes after
+every move, and on the loaded machine it took 38 and 37 minutes on the ``fix`` and
+``loc_forney`` parts without improving their worst slack, which is one of the paths
+above in each part.
+
+Part sizes
+~~~~~~~~~~
+
+Cells are counted after synthesis by Yosys, before any buffering, except where the last
+column says otherwise. The rows from ``6c7f056`` and before come from
+``make synth-part-PART`` and include the pre-placement buffering. ``41faa79`` and
+``b940b75`` have the same RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 32 10 8 30
 
    * - Part
      - Instance
      - Cells
      - Macros
-     - WC setup (ps)
-     - WC setup, reg to reg (ps)
+     - Measured
    * - ``top``
      - ``ev_top_layout`` less the parts
-     - 8,047
+     - 11,542
      - 0
-     - 513
-     - 2,582
+     - ``synth-part-top``, ``b940b75``
    * - ``csr``
      - ``u_top.u_csr``
      - 32,377
      - 0
-     - 954
-     - 1,642
+     - before the decode units
    * - ``spad``
      - ``u_top.u_spad``
      - 30,997
      - 32
-     - 628
-     - 1,746
+     - before the decode units
    * - ``seq``
      - ``u_top.u_seq``
-     - 13,246
+     - 27,975
      - 16
-     - 1,274
-     - 2,039
+     - ``pnr-part-seq``, ``41faa79``
    * - ``twid``
      - ``u_top.u_twid``
      - 5,948
      - 0
-     - 1,556
-     - 2,087
+     - before the decode units
    * - ``xform``
      - ``u_top.u_xform`` less the transposer
      - 22,836
      - 0
-     - 522
-     - 1,915
+     - before the decode units
    * - ``xform_transpose``
      - ``u_top.u_xform.u_transpose``
-     - 50,523
-     - 0
-     - 1,374
-     - 2,105
+     - not known
+     - 16
+     - not synthesized since its store moved into RAM
    * - ``rdma``
      - ``u_top.u_rdma`` less ret and align
      - 32,667
      - 1
-     - 522
-     - 1,260
+     - before the decode units
    * - ``rdma_ret``
      - ``u_top.u_rdma.u_ret``
      - 14,526
      - 0
-     - 800
-     - 1,904
+     - before the decode units
    * - ``rdma_align``
      - ``u_top.u_rdma.u_align``
      - 10,209
      - 0
-     - 600
-     - 1,985
+     - before the decode units
    * - ``wdma``
      - ``u_top.u_wdma`` less addr
-     - 37,349
+     - not known
      - 0
-     - 522
-     - 1,604
+     - not synthesized since the write-out rework (37,349 before the decode units)
    * - ``wdma_addr``
      - ``u_top.u_wdma.u_addr``
      - 15,312
      - 0
-     - 738
-     - 1,942
+     - before the decode units
+   * - ``loc``
+     - ``u_top.u_loc`` less its five parts
+     - 19,633
+     - 0
+     - working tree before ``6c7f056``
+   * - ``loc_store``
+     - ``u_top.u_loc.u_store``
+     - 28,916
+     - 64
+     - working tree before ``6c7f056``
+   * - ``loc_scale_table``
+     - ``u_top.u_loc.u_scale_table``
+     - not known
+     - 0
+     - not synthesized
+   * - ``loc_forney_table``
+     - ``u_top.u_loc.u_forney_table``
+     - 27,586
+     - 0
+     - working tree before ``6c7f056``
+   * - ``loc_deriv``
+     - ``u_top.u_loc.u_deriv``
+     - not known
+     - 0
+     - not synthesized
+   * - ``loc_forney``
+     - ``u_top.u_loc.u_forney``
+     - 12,479
+     - 0
+     - ``pnr-part-loc_forney``, ``41faa79``
+   * - ``kes``
+     - ``u_top.u_kes`` less the lambda update
+     - about 27,700
+     - 16
+     - estimated, see below
+   * - ``kes_lambda``
+     - ``u_top.u_kes.u_lambda``
+     - about 19,500
+     - 0
+     - estimated, see below
+   * - ``fix``
+     - ``u_top.u_fix``
+     - 9,907
+     - 0
+     - ``pnr-part-fix``, ``41faa79``
 
-The decode units were synthesized the same way from the working tree, with ev_loc,
-ev_kes, ev_fix and ev_pwr in ev_top. The ``fix`` part has 14,998 cells and the ``kes``
-part 40,383 cells with 16 macros, right at the limit, because ev_kes is sized by
-``kes_max_t``, which the layout build keeps at 256. ev_loc whole is 105,886 cells with 64
-macros, far over the limit, so it is split further. Attributing the cells of its
-synthesized netlist to its submodules gives the Forney table 23,300 cells, the store
-19,700 and the 64 macros, the coset table 11,900, the derivative 9,800, the Forney
-unit 5,800 and the rest about 25,000. Each of those five submodules is a part of its
-own (``loc_forney_table`` and so on). The ``loc`` part that remains synthesizes to
-19,633 cells, ``loc_forney_table`` 27,586 and ``loc_store`` 28,916 with the 64
-macros. ``loc_scale_table``, ``loc_deriv`` and ``loc_forney`` have not been
-synthesized as parts. The two tables are banked into eight ``ev_ram_1p`` each, and in
-the layout build every bank is below the wrapper's 1,024-bit macro threshold (the
-Forney table has 256 rows of 16 bits, 512 bits a bank), so they are flops with their
-read multiplexers (4,249 and 2,201 flops).
+ev_kes whole was over the limit, at 47,170 cells (``make synth-part-kes`` on
+``b940b75``, 40,383 on the working tree before ``6c7f056``), so its lambda update
+(``u_lambda``, with the inverter and 33 GF multipliers) is now a part of its own. The
+two sizes above are estimates. Elaborated and mapped to generic gates with the parts
+kept apart, ev_kes has 73,873 gates, of which ``u_lambda`` has 30,499, the sweep 18,436
+and the store 5,197, and we scaled the 47,170 cells by those shares.
 
-The parts of the table add up to more than the whole build they came from (274,037
-cells against 228,688),
-because nothing is optimized across a cut. A constant tied at the top level, for
-example, no longer reaches the logic it fed.
-
-The worst setup figures of 513 to 522 ps, in the parts with a part cut out of them
-(``top``, ``xform``, ``rdma``, ``wdma``), are not data paths. A cut passes the clock on
-through an output port named after the inner part's clock input, and these runs timed
-that port as data. The SDC now leaves every output port named ``*clk_i`` without an
-output delay. Timed again with it, before the pre-placement buffering, the ``xform``
-part's worst setup slack is 870 ps, to an output port of the transposer's interface.
-
-ev_seq has grown with the decode programs. On ``6c7f056`` the ``seq`` part synthesizes to
-25,990 cells with 16 macros (``make pnr-part-seq``, before any buffering), against the
-13,246 in the table, and is still within the limit.
-
-The ``xform_transpose`` part (the transposer of ``ev_xform``) was the one that did not
-fit, at 50,523 cells in the table, because its 8,192-bit block store was a flop array.
-The store is now in eight ``ev_ram_1p`` banks, which the layout build maps to 16
-``fakeram_512x8``. The part has not been synthesized again since.
+The parts add up to more than the whole build they came from, because nothing is
+optimized across a cut. A constant tied at the top level, for example, no longer
+reaches the logic it fed. The two ev_loc tables are banked into eight ``ev_ram_1p``
+each, and in the layout build every bank is below the wrapper's 1,024-bit macro
+threshold (the Forney table has 256 rows of 16 bits, 512 bits a bank), so they are
+flops with their read multiplexers.
 
 Routed parts
 ~~~~~~~~~~~~
 
-Two parts have been taken through the flow on ``6c7f056``, with ``SYN_THREADS=2``.
-``make pnr-part-twid`` routed its part and passed every check in 81 minutes:
+``make pnr-report`` reads the summary that ``make pnr-part-timing-PART`` writes for
+every part after routing (timing with the propagated clock and parasitics extracted by
+OpenRCX) and prints the table below. Utilization is cells and macros over the core
+area. The DRC count is the detailed router's last.
+
+Only the ``twid`` part has been routed so far, on ``6c7f056``, before the table and the
+utilization figure existed. ``make pnr-part-twid`` with ``SYN_THREADS=2`` passed every
+check in 81 minutes:
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 10 8 8 8 9 8 9 8 6 9 17
 
-   * - Figure (``pnr-part-twid``)
-     - Value
-   * - Cells (without fill and tap cells)
-     - 4,932, no macros
-   * - Cell area, core area, utilization
-     - 597 um^2, 1,524 um^2, 39 %
-   * - Die
-     - 43.3 um square (1,873 um^2)
-   * - Routed wire length
-     - 26,970 um (17,878 um estimated after clock tree synthesis)
-   * - Router DRC violations, unrouted nets, antenna violations
-     - 0, 0, 0
-   * - WC setup, reg to reg
-     - 1,614 ps, 1,789 ps
-   * - WC hold, BC setup, BC hold
-     - 63 ps, 1,804 ps, 50 ps
+   * - Part
+     - Cells
+     - Macros
+     - Util.
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - RTL
+   * - ``twid``
+     - 4,932
+     - 0
+     - 39 %
+     - 1,614
+     - 63
+     - 1,804
+     - 50
+     - 0
+     - 0
+     - ``6c7f056``
 
-These are routed figures with the propagated clock and parasitics extracted by OpenRCX.
-The detailed router needed seven iterations, from 2,112 violations down to none.
+Slack is in ps. The die is 43.3 um square, and the detailed router needed seven
+iterations to go from 2,112 violations to none.
 
-``make pnr-part-seq`` stopped in clock tree synthesis after 26 minutes, with DPL-0036.
-The two leaf buffers that the tool inserted for the clock of the 16 ``fakeram_512x8``
-macros landed in the 4 um gaps between neighbouring macros. The macro placer had put
-the macros in one row along the top of the core, 4.18 um wide and 4 um apart, which is
-exactly their two 2 um halos. The platform starts the standard-cell rows 2 um from a
-macro edge (``MACRO_ROWS_HALO_X``), so a gap holds no row at all, and the nearest row
-is further than the legalizer searches (500 sites and 100 rows). The part had 25,990
-instances at 40 % utilization after the floorplan. A second run with a wider halo
-(``make pnr-part-seq MACRO_PLACE_HALO="10 10"``, a command-line setting that overrides
-``syn/config.mk``; 10 um is the platform's own halo) stopped at macro placement after
-three minutes with MPL-0065: with 10 um around each of the 16 macros, the standard
-cells no longer fit in the area left at 40 % utilization. A larger core or a halo
-between the two is the next thing to try, and ``syn/config.mk`` is unchanged.
+``make pnr-part-fix``, ``make pnr-part-loc_forney`` and ``make pnr-part-seq`` were
+started on ``41faa79``, with ``SYN_THREADS=2`` on a machine loaded 40 to 60 on eight
+cores, and have no routed figures yet. The ``fix`` and ``loc_forney`` parts reached
+detailed routing after about two hours. Of that, the global route step took 84 and 73
+minutes, with 28 and 20 minutes of pin access and 38 and 37 minutes of the timing
+repair that the flow now skips. After clock tree synthesis their only failing setup
+paths were the port-to-port paths in Budgets at a cut, and hold was met, so both will
+fail the setup check until those paths have a flop. The ``seq`` part got past the macro
+placement and the floorplan with the 6 um halos. No other part has been started on the
+current RTL.
 
 Flop arrays
 -----------
@@ -727,16 +811,12 @@ top-level test rebuild it too.
 What has not been run
 ---------------------
 
-* Of the layout partition only the ``twid`` part has been routed. ``pnr-part-seq``
-  stopped in clock tree synthesis (see Routed parts), and no other part has been run
-  through the flow.
+* Of the layout partition only the ``twid`` part has been routed, on ``6c7f056``.
+  ``make pnr`` has not been run as a whole (see Routed parts).
 * The parts are not assembled into one layout, and the budgets between them are the
   SDC's port budgets, not figures from a placed neighbour.
-* The ``xform_transpose`` part has not been synthesized since its store moved into
-  RAM, so its size against the limit is not known.
-* Three of the five parts split off ev_loc (``loc_scale_table``, ``loc_deriv``,
-  ``loc_forney``) and the ``kes`` part have not been synthesized as parts on
-  ``6c7f056``.
+* The sizes of ``xform_transpose``, ``loc_scale_table`` and ``loc_deriv`` are not
+  known, and those of ``kes`` and ``kes_lambda`` are estimates (see Part sizes).
 * ``synth-unit-loc`` has no figures (see Synthesis of ev_loc).
 * ``make synth`` has no figures on ``6c7f056`` (see Results after synthesis).
 * The gate-level checks are not set up. They are the synthesized netlist passing one

@@ -65,9 +65,9 @@ export PRE_FLOORPLAN_TCL = $(EV_ROOT)/syn/floorplan.tcl
 export RTLMP_BOUNDARY_WT = 0
 
 # Timing repair. The repair after global route reroutes after every move, and on a loaded
-# machine it ran for over an hour on a part whose only failing paths were combinational
-# from port to port, which no resizing fixes. We skip it and repair hold after clock tree
-# synthesis with 20 ps to spare for the routed wires instead.
+# machine it ran for 38 and 37 minutes on two parts whose only failing paths were
+# combinational from port to port, which no resizing fixes. We skip it and repair hold
+# after clock tree synthesis with 20 ps to spare for the routed wires instead.
 export SKIP_INCREMENTAL_REPAIR = 1
 export HOLD_SLACK_MARGIN = 20
 

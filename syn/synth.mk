@@ -93,7 +93,8 @@ PNR_PARTS ?= top:. csr:u_top.u_csr spad:u_top.u_spad seq:u_top.u_seq twid:u_top.
 	wdma:u_top.u_wdma wdma_addr:u_top.u_wdma.u_addr \
 	loc:u_top.u_loc loc_store:u_top.u_loc.u_store loc_scale_table:u_top.u_loc.u_scale_table \
 	loc_forney_table:u_top.u_loc.u_forney_table loc_deriv:u_top.u_loc.u_deriv \
-	loc_forney:u_top.u_loc.u_forney kes:u_top.u_kes fix:u_top.u_fix
+	loc_forney:u_top.u_loc.u_forney kes:u_top.u_kes kes_lambda:u_top.u_kes.u_lambda \
+	fix:u_top.u_fix
 PNR_PART_NAMES := $(foreach part,$(PNR_PARTS),$(firstword $(subst :, ,$(part))))
 PNR_PART_DIR = $(SYN_BUILD)/part
 SYN_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
