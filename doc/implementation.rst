@@ -449,13 +449,13 @@ Every port of a part below the top is a cut, and so is every port of the top par
 is named after an instance path (``u_top.u_csr.irq_o``, for example). A cut port gets
 half the cycle outside as its maximum input and output delay, and the block's own
 ports keep their 30 % (see Constraints). A path from a flop in one part to a flop in
-another then fits in one cycle. We read the budgets back from the SDC that the flow
+another across one cut then fits in one cycle. We read the budgets back from the SDC that the flow
 writes for the top part (``make synth-part-top`` on ``b940b75``): 648 input and 832
 output bits of the block at 833 ps, 9,553 input and 10,393 output bits of cuts at
 1,389 ps, and the ten clocks passed on to the parts without a delay.
 
 A path that enters a part at one cut port and leaves it at another without passing a
-flop has no time left under these budgets, so it fails at every corner whatever the
+flop has no time left under these budgets, so it fails at both corners whatever the
 flow does. Two kinds turn up:
 
 * A wire in ``ev_top`` from one unit to another. It passes through the top part from
@@ -463,7 +463,10 @@ flow does. Two kinds turn up:
 * A combinational path from an input to an output of a unit, such as a request valid
   passed on to the next unit in the same cycle.
 
-These paths need a flop on one side of the cut in the RTL. The ones found so far:
+A combinational path through a unit needs a flop on one side of the cut in the RTL.
+The wires through the top part are another matter. Every connection between two units
+is one, so they need either a share of the cycle for the wiring between parts, which
+the budgets do not give, or a flop in ``ev_top`` on each. The paths found so far:
 
 .. list-table::
    :header-rows: 1
@@ -499,7 +502,7 @@ Floorplan of a part
 ~~~~~~~~~~~~~~~~~~~
 
 A part is a square core at 40 % utilization with a 2 um margin, placed at a density of
-0.55. Three kinds of part get more room:
+0.55. Two kinds of part get more room:
 
 * Parts with macros (``spad``, ``seq``, ``rdma``, ``xform_transpose``, ``loc_store``,
   ``kes``, listed as ``EV_MACRO_PARTS`` in ``syn/config.mk``) get a 6 um halo around
@@ -513,7 +516,8 @@ A part is a square core at 40 % utilization with a 2 um margin, placed at a dens
   the floorplan. The pin placer puts a pin on every second M4 or M5 track, about ten
   to a micron of die edge, and the hook lowers the utilization until the pins fill at
   most three quarters of the edge. The top part has 21,437 ports and gets a 715 um die
-  at 0.17 % utilization. The other parts fit at their utilization.
+  at 0.17 % utilization. Of the other parts synthesized on the current RTL, ``seq``
+  has the most ports (4,014), and its core at 30 % already holds them.
 
 The flow repairs timing after placement and after clock tree synthesis, where hold is
 repaired with 20 ps to spare, but not after global route. That repair reroutes after
