@@ -11,7 +11,7 @@ status=0
 for part in "$@"; do
   summary=$part_dir/$part/reports/asap7/ev_part_$part/base/ev_summary_final.txt
   if [ ! -f "$summary" ]; then
-    printf "$row" "$part" - - - - - - - - - "FAIL, no report at $summary"
+    printf "$row" "$part" - - - - - - - - - "FAIL, no summary"
     status=1
     continue
   fi
