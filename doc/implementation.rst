@@ -497,6 +497,14 @@ the budgets do not give, or a flop in ``ev_top`` on each. The paths found so far
      - ``read_mask_i`` and ``tile_i`` to ``acc_o``, 140 bits
      - -103 ps
      - as above
+   * - ``wdma``
+     - ``cpl_req_valid_i`` to ``beat_ready_o``
+     - -616 ps
+     - ``make synth-part-wdma``, ideal clock, no wires
+   * - ``wdma``
+     - ``spad_rd_rsp_valid_i`` to ``u_addr.item_i``, into the ``wdma_addr`` part
+     - -554 ps
+     - as above
 
 Floorplan of a part
 ~~~~~~~~~~~~~~~~~~~
@@ -594,9 +602,9 @@ column says otherwise. The rows from ``6c7f056`` and before come from
      - before the decode units
    * - ``wdma``
      - ``u_top.u_wdma`` less addr
-     - not known
+     - 36,531
      - 0
-     - not synthesized since the write-out rework (37,349 before the decode units)
+     - ``synth-part-wdma``, ``1ce16f6``
    * - ``wdma_addr``
      - ``u_top.u_wdma.u_addr``
      - 15,312
