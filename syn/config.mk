@@ -57,10 +57,19 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export PDN_TCL = $(EV_ROOT)/syn/pdn.tcl
+# A part with more ports than its core edge holds gets a larger core
+export PRE_FLOORPLAN_TCL = $(EV_ROOT)/syn/floorplan.tcl
 # Keep the macros off the die edge. The AXI ports put about 1,750 pins around it, and
 # macros packed against the edge trap the port logic behind them, where the detailed
 # placer cannot legalize it.
 export RTLMP_BOUNDARY_WT = 0
+
+# Timing repair. The repair after global route reroutes after every move, and on a loaded
+# machine it ran for 38 and 37 minutes on two parts whose only failing paths were
+# combinational from port to port, which no resizing fixes. We skip it and repair hold
+# after clock tree synthesis with 20 ps to spare for the routed wires instead.
+export SKIP_INCREMENTAL_REPAIR = 1
+export HOLD_SLACK_MARGIN = 20
 
 # Layout parts with macros. The macro placer lines the macros up along one edge, and
 # with the default 2 um halos the gap between two macros holds no standard-cell row
