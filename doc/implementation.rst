@@ -134,7 +134,8 @@ Constraints
    * - Output delay, maximum and minimum
      - 833 ps (30 %) and 0 ps
    * - Maximum input and output delay of a port between layout parts
-     - 1,389 ps (50 %), minimum as for the block's ports
+     - 1,528 ps (55 %) at a unit's part and 1,250 ps (45 %) at the top part, minimum
+       as for the block's ports
    * - Output port of a layout part that passes ``clk_i`` on to a part cut out of it
      - No delay
    * - Input drive
@@ -147,9 +148,9 @@ Constraints
 
 The port budgets assume the AXI fabric and the register bus are registered on their
 side. A path from an input straight to an output gets the 1,111 ps left between the
-two budgets. The ports between layout parts (see Layout partition) get half the cycle
-on each side, so a path from a flop in one part to a flop in another fits in one cycle
-whatever each side does with its half.
+two budgets. A path between two units' parts crosses the top part, so its cycle is
+shared three ways: 45 % inside each unit's part and 10 % for the wiring of the top part
+(see Layout partition, Budgets at a cut).
 
 How timing is measured
 ----------------------
@@ -528,17 +529,20 @@ Budgets at a cut
 ~~~~~~~~~~~~~~~~
 
 Every port of a part below the top is a cut, and so is every port of the top part that
-is named after an instance path (``u_top.u_csr.irq_o``, for example). A cut port gets
-half the cycle outside as its maximum input and output delay, and the block's own
-ports keep their 30 % (see Constraints). A path from a flop in one part to a flop in
-another across one cut then fits in one cycle. We read the budgets back from the SDC that the flow
-writes for the top part (``make synth-part-top`` on ``b940b75``): 648 input and 832
-output bits of the block at 833 ps, 9,553 input and 10,393 output bits of cuts at
-1,389 ps, and the ten clocks passed on to the parts without a delay.
+is named after an instance path (``u_top.u_csr.irq_o``, for example). A unit's part
+gives its cut ports 55 % of the cycle outside as maximum input and output delay, and
+the top part gives its cut ports 45 %, so a path from a flop in one unit to a flop in
+another has 45 % of the cycle in each unit and 10 % in the wiring between them. The
+block's own ports keep their 30 % (see Constraints). An earlier budget of 50 % on every
+cut left the wiring of the top part no time at all. We read the budgets back from the
+SDC that the flow writes for the top part (``make synth-part-top`` on ``b940b75``,
+under that earlier 50 % budget): 648 input and 832 output bits of the block at 833 ps,
+9,553 input and 10,393 output bits of cuts at 1,389 ps, and the ten clocks passed on to
+the parts without a delay. No part has been run under the present budgets.
 
-A path that enters a part at one cut port and leaves it at another without passing a
-flop has no time left under these budgets, so it fails at both corners whatever the
-flow does. Two kinds turn up:
+A path that enters a unit's part at one cut port and leaves it at another without
+passing a flop has no time left, so it fails at both corners whatever the flow does.
+Two kinds turned up under the 50 % budget:
 
 * A wire in ``ev_top`` from one unit to another. It passes through the top part from
   port to port, with only the port buffers on it.
@@ -546,9 +550,8 @@ flow does. Two kinds turn up:
   passed on to the next unit in the same cycle.
 
 A combinational path through a unit needs a flop on one side of the cut in the RTL.
-The wires through the top part are another matter. Every connection between two units
-is one, so they need either a share of the cycle for the wiring between parts, which
-the budgets do not give, or a flop in ``ev_top`` on each. The paths found so far:
+The wires through the top part now have their 10 % share. The paths found so far, all
+under the 50 % budget:
 
 .. list-table::
    :header-rows: 1

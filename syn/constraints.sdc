@@ -14,11 +14,17 @@ set in_min [expr {0.05 * $clk_period}]
 set out_max [expr {0.30 * $clk_period}]
 set out_min 0
 
-# A port between two layout parts gets half the cycle on each side, so a path that
-# crosses the cut fits in one cycle whatever the other side does. The ports of a part
-# below the top are all cuts. The top part keeps the block's own ports, and the ports
-# that expose the parts cut out of it are named after the instance path, with a dot.
-set cut_max [expr {0.50 * $clk_period}]
+# Budgets at the cuts between layout parts. A path from a flop in one unit to a flop in
+# another leaves its part, crosses the top part's wiring and enters the other part, so
+# the three shares must add up to one cycle. A unit's part gets 45 % of the cycle on
+# each side of its cut ports (55 % outside) and the top part 10 % between two of its cut
+# ports (45 % outside each), so 45 + 10 + 45 = 100. A path that enters a unit's part and
+# leaves it again without a flop has no share and must be registered in the RTL. The
+# ports of a part below the top are all cuts. The top part keeps the block's own ports,
+# and the ports that expose the parts cut out of it are named after the instance path,
+# with a dot.
+set cut_max [expr {0.55 * $clk_period}]
+set top_cut_max [expr {0.45 * $clk_period}]
 set design ""
 if {[info exists ::env(DESIGN_NAME)]} {
   set design $::env(DESIGN_NAME)
@@ -64,14 +70,16 @@ if {[llength $block_inputs] > 0} {
   set_input_delay -max $in_max -clock clk_i $block_inputs
 }
 if {[llength $cut_inputs] > 0} {
-  set_input_delay -max $cut_max -clock clk_i $cut_inputs
+  set_input_delay -max [expr {$design eq "ev_part_top" ? $top_cut_max : $cut_max}] \
+    -clock clk_i $cut_inputs
 }
 set_input_delay -min $in_min -clock clk_i $data_inputs
 if {[llength $block_outputs] > 0} {
   set_output_delay -max $out_max -clock clk_i $block_outputs
 }
 if {[llength $cut_outputs] > 0} {
-  set_output_delay -max $cut_max -clock clk_i $cut_outputs
+  set_output_delay -max [expr {$design eq "ev_part_top" ? $top_cut_max : $cut_max}] \
+    -clock clk_i $cut_outputs
 }
 set_output_delay -min $out_min -clock clk_i $data_outputs
 
