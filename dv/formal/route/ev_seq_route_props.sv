@@ -83,6 +83,24 @@ module ev_seq_route_props #(
     end
   end
 
+  // The parity buffer and ev_loc's store take ev_xform's request BufReqLatency (one)
+  // cycle after it is issued, ev_kes takes it at once and registers it itself
+  logic               late_valid_q;
+  ev_pkg::xf_buffer_e late_buffer_q;
+  logic [ReqBits-1:0] late_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_valid_q <= 1'b0;
+      late_buffer_q <= ev_pkg::BufParity;
+    end else begin
+      late_valid_q <= xf_buf_req_valid_i && flight_buffer_q != ev_pkg::BufSolver;
+      late_buffer_q <= flight_buffer_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) late_req_q <= xf_buf_req_i;
+
   // Neighbours: ev_seq names a legal owner and buffer and keeps its coefficient reads out
   // of a parity pass, ev_xform takes one pass at a time and ends only the one it took
   logic owner_legal;
@@ -97,8 +115,9 @@ module ev_seq_route_props #(
       !(kes_pass_valid_i && kes_buffer_i == ev_pkg::xf_buffer_e'(2'd3));
   assign xform_one_pass = !(pass_ready_i && flight_q);
   assign xform_done_taken = !pass_done_valid_i || flight_q;
-  assign coef_outside_pass = !(coef_req_valid_i && flight_q &&
-                               flight_buffer_q == ev_pkg::BufParity);
+  assign coef_outside_pass = !(coef_req_valid_i &&
+                               ((flight_q && flight_buffer_q == ev_pkg::BufParity) ||
+                                (late_valid_q && late_buffer_q == ev_pkg::BufParity)));
 
   // Pass port: one owner's handshake at a time, and it is the port's handshake
   logic pass_single;
@@ -123,20 +142,25 @@ module ev_seq_route_props #(
   logic store_select;
   logic store_data;
 
-  assign store_select = !flight_q ||
-      (loc_buf_req_valid_o == (xf_buf_req_valid_i && flight_buffer_q == ev_pkg::BufLocator) &&
+  assign store_select = (!flight_q && !late_valid_q) ||
+      (loc_buf_req_valid_o == (late_valid_q && late_buffer_q == ev_pkg::BufLocator) &&
        kes_buf_req_valid_o == (xf_buf_req_valid_i && flight_buffer_q == ev_pkg::BufSolver) &&
        pbuf_req_valid_o == (coef_req_valid_i ||
-                            (xf_buf_req_valid_i && flight_buffer_q == ev_pkg::BufParity)));
+                            (late_valid_q && late_buffer_q == ev_pkg::BufParity)));
   always_comb begin
     store_data = 1'b1;
     if (flight_q && xf_buf_req_valid_i) begin
       case (flight_buffer_q)
-        ev_pkg::BufLocator:
-        store_data = loc_buf_req_o == xf_buf_req_i && xf_buf_rsp_o == loc_buf_rsp_i;
+        ev_pkg::BufLocator: store_data = xf_buf_rsp_o == loc_buf_rsp_i;
         ev_pkg::BufSolver:
         store_data = kes_buf_req_o == xf_buf_req_i && xf_buf_rsp_o == kes_buf_rsp_i;
-        default: store_data = pbuf_req_o == xf_buf_req_i && xf_buf_rsp_o == pbuf_rsp_i;
+        default: store_data = xf_buf_rsp_o == pbuf_rsp_i;
+      endcase
+    end
+    if (late_valid_q) begin
+      case (late_buffer_q)
+        ev_pkg::BufLocator: store_data &= loc_buf_req_o == late_req_q;
+        default: store_data &= pbuf_req_o == late_req_q;
       endcase
     end
   end
