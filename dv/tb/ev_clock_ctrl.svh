@@ -49,6 +49,8 @@ class ev_clock_ctrl;
   protected logic last_qacceptn;
   protected logic last_qdeny;
   protected logic last_qreqn;
+  // Verilator has no X, so the first sample after reset is marked rather than left unknown
+  protected bit last_qreqn_seen;
   protected longint unsigned qreqn_low_samples;
   protected longint unsigned qreqn_high_samples;
   protected bit readys_at_fall;
@@ -256,7 +258,7 @@ class ev_clock_ctrl;
     if (!ctrl.rst_ni) begin
       last_qacceptn = 1'b0;
       last_qdeny = 1'b0;
-      last_qreqn = 1'bx;
+      last_qreqn_seen = 0;
       qreqn_low_samples = 0;
       qreqn_high_samples = 0;
       readys_at_fall = 0;
@@ -290,11 +292,11 @@ class ev_clock_ctrl;
     qreqn_low_samples = ctrl.qreqn ? 0 : qreqn_low_samples + 1;
     qreqn_high_samples = ctrl.qreqn ? qreqn_high_samples + 1 : 0;
     readys = lite_if.rsp.aw_ready || lite_if.rsp.w_ready || lite_if.rsp.ar_ready;
-    if (ctrl.qreqn === 1'b0 && last_qreqn === 1'b1) begin
+    if (last_qreqn_seen && ctrl.qreqn === 1'b0 && last_qreqn === 1'b1) begin
       readys_at_fall = lite_if.rsp.aw_ready && lite_if.rsp.w_ready && lite_if.rsp.ar_ready;
       lite_valid_after_fall = 0;
     end
-    if (ctrl.qreqn === 1'b1 && last_qreqn === 1'b0) begin
+    if (last_qreqn_seen && ctrl.qreqn === 1'b1 && last_qreqn === 1'b0) begin
       quiesced_at_rise = ctrl.qacceptn === 1'b0 || ctrl.qdeny === 1'b1;
       stopped_at_rise  = ctrl.qacceptn === 1'b0;
     end
@@ -373,5 +375,6 @@ class ev_clock_ctrl;
     last_qacceptn = ctrl.qacceptn;
     last_qdeny = ctrl.qdeny;
     last_qreqn = ctrl.qreqn;
+    last_qreqn_seen = 1;
   endfunction
 endclass

@@ -603,11 +603,14 @@ class ev_test_reset_traffic extends ev_test_base;
       if (waited > 16) break;
     end
     env.lite_if.req.ar_valid = 0;
-    if (!accepted || waited > 4) begin
+    // The host interface takes an access held from the release at the sixth edge: two
+    // edges of the reset synchronizer, two of the Q-channel synchronizer, one to leave
+    // Q_STOPPED and one to open the register port
+    if (!accepted || waited != 6) begin
       ev_tb_log::error(name, $sformatf(
-                       "read presented at reset release accepted after %0d cycles (%0s)",
+                       "read presented at reset release accepted after %0d cycles (%0s), the count is 6",
                        waited,
-                       accepted ? "late" : "never"
+                       accepted ? "wrong" : "never"
                        ));
     end
     waited = 0;
