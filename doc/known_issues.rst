@@ -15,33 +15,47 @@ Features not built
    * - Item
      - Reason and effect
    * - Layout (``make pnr``)
-     - One part is routed: ``make pnr-part-twid`` passed with no DRC error, no
-       unrouted net and positive slack at both corners (see the implementation
-       notes, Routed parts). ``make pnr-part-seq`` stopped in clock tree synthesis
-       (DPL-0036, two clock buffers between macros), and a second run with 10 um
-       macro halos stopped at macro placement (MPL-0065, the cells no longer fit
-       beside the halos at 40 % utilization). No other part has been run through
-       the flow, the whole layout build (215,826 cells) was not
-       rerun after it stopped at the power grid, and the parts are not assembled.
-       Every cut port gets the block's 30 % budget, so a path across two cuts can
-       exceed a cycle. The transposer part (50,523 cells when its store was in
-       flops) has not been synthesized since the store moved into RAM, and three of
-       the six ev_loc parts were sized from the whole-unit netlist only.
+     - One of the 22 parts is routed and passes every check: ``make pnr-part-twid``,
+       on RTL older than the decode units' timing changes (see the implementation
+       notes, Routed parts). With 6 um macro halos and 30 % utilization the ``seq``
+       part passed the placement steps where it stopped before, and ``fix`` and
+       ``loc_forney`` reached detailed routing, but none of the three finished on this
+       machine, so there are no routed figures for them. No other part has been run on
+       the current RTL, ``make pnr`` has not run as a whole and the parts are not
+       assembled. ``kes`` (47,170 cells) is split into ``kes`` and ``kes_lambda`` with
+       estimated sizes of about 27,700 and 19,500 cells, and ``xform_transpose``,
+       ``loc_scale_table`` and ``loc_deriv`` have not been synthesized as parts, so their
+       size against the 40,000-cell limit is not known. The top part's 21,437 ports
+       give it a 715 um die.
+   * - Paths through a part
+     - A path that enters a unit's part at one cut port and leaves it at another
+       without a flop has no share of the cycle under the cut budgets and fails setup
+       at both corners. Under the earlier 50 % budget these were found: ``fix``
+       ``xf_req_valid_i`` to ``forney_req_valid_o`` (-165 ps) and ``xf_req_i`` to
+       ``forney_req_row_o`` (-93 ps), ``loc_forney`` ``start_i`` to ``done_o``
+       (-256 ps) and to ``acc_o`` (-103 ps), and ``wdma`` ``cpl_req_valid_i`` to
+       ``beat_ready_o`` (-616 ps) and ``spad_rd_rsp_valid_i`` to ``u_addr.item_i``
+       (-554 ps). Each needs a flop in the RTL. The wires between units through the
+       top part, which failed by 56 ps under that budget, now have 10 % of the cycle,
+       but no part has been run under the present budgets.
    * - Synthesis of the full default build
-     - ``make synth`` has not completed on the build with the decode units after two
-       attempts. The first stayed in Yosys's SAT sharing pass for over 70 minutes.
-       The second, with that pass left out (``-noshare``), reached ABC with 635,387
-       gates after 42 minutes and was stopped after 1 h 46 min with ABC unfinished on
-       a machine loaded 25 to 34 on eight cores. The best figures are per unit on the
-       default build, after synthesis with an ideal clock and no wire model:
-       ``synth-unit-fix`` +931 ps, ``synth-unit-kes`` +915 ps and ``synth-unit-seq``
-       +570 ps worst setup slack at the slow corner, hold met at both corners.
-       ``synth-unit-loc`` has no figure (its ABC did not finish), and ev_xform and
-       ev_wdma have not been synthesized since their write-out rework. The 360 MHz
-       figure of the whole block predates the decode units.
+     - ``make synth`` now synthesizes module by module (``SYNTH_HIERARCHICAL=1``). A
+       first run with ``SYNTH_MINIMUM_KEEP_SIZE=5000`` passed the coarse passes with
+       sharing per module in about 10 minutes and was killed for lack of memory on
+       the shared machine after 90 minutes in the fine-stage ``opt``. A second run
+       with a keep size of 2,000 had not finished when this list was written. The
+       whole block has no 360 MHz figure on the current RTL. Per unit, after synthesis
+       with an ideal clock and no wire model, on the current RTL: ``synth-unit-fix``
+       +931 ps, ``synth-unit-xform`` +1,319 ps and ``synth-unit-wdma`` +44 ps worst
+       setup slack at the slow corner, hold met at the fast corner. The other units'
+       figures are older (see the implementation notes, Synthesis).
    * - Gate-level checks
-     - The synthesized netlist has not been run through a top-level test, and the
-       start from X in Icarus has not been set up.
+     - ``make gate-reset GATE_BUILD=layout`` passed on the layout build's netlist:
+       every control output is known in every cycle after reset, from X in Icarus.
+       ``gate-test-half_rate`` and ``gate-test-recover_random`` have not run to the
+       end on any netlist, and the full-size netlist has not been simulated. The
+       gate-level tests use the project's macro models, which the RTL tests never
+       use, so a tiling fault in the RAM wrapper would first show there.
    * - Coverage figures
      - ``make coverage`` collects line and toggle coverage of a subset of 33
        top-level tests (not in CI). No branch or cover-point figure is collected,
