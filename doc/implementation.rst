@@ -303,6 +303,15 @@ single beats. Later RTL changes will move every figure.
      - 931
      - 1,848
      - 47
+   * - ``synth-unit-fix``
+     - ``3a2b597``
+     - 40,005
+     - 3,549
+     - 0
+     - 5,198
+     - 931
+     - 1,812
+     - 47
    * - ``synth-unit-kes``
      - working tree, later
      - 75,875
@@ -313,8 +322,12 @@ single beats. Later RTL changes will move every figure.
      - 1,723
      - 8
 
-Only ev_xform and ev_wdma have figures on the current RTL (``41faa79``, and
-``4fb3d85``, which adds the skid register of ev_wdma). The machine was shared by other
+Only ev_xform, ev_wdma and ev_fix have figures on the current RTL (``41faa79``,
+``4fb3d85``, which adds the skid register of ev_wdma, and ``3a2b597``, which has ev_fix's
+Forney stage). The worst path of ev_fix is still the port-to-port request valid passed to
+ev_loc (``xf_req_valid_i`` to ``forney_req_valid_o``, 931 ps), and the Forney multiply,
+now fed from ``factor_q``, is not among the 20 worst register-to-register paths, whose
+worst has 1,812 ps. The machine was shared by other
 long runs (a load average of 40 to 50 on eight cores, with no free memory), and the
 ``synth-unit-xform`` run took 52 minutes to get through Yosys with 10 minutes of CPU
 time. The other units were not run again.
