@@ -49,7 +49,7 @@ class ev_clock_ctrl;
   protected logic last_qacceptn;
   protected logic last_qdeny;
   protected logic last_qreqn;
-  // Verilator has no X, so the first sample after reset is marked rather than left unknown
+  // A two-state simulator has no X, so the first sample after reset is marked instead
   protected bit last_qreqn_seen;
   protected longint unsigned qreqn_low_samples;
   protected longint unsigned qreqn_high_samples;
