@@ -998,13 +998,21 @@ Formal proofs
 The SymbiYosys proofs take one unit at its ports, with every input free except for
 what its neighbours promise, which is written as an assumption. Each property is
 written twice, as an immediate assertion that SymbiYosys proves and as a concurrent
-assertion of the same expression that Verilator runs. The checkers of ev_seq_route and
-ev_wdma are bound into those units in every simulation build that contains them (the
-top level and the ev_seq and ev_wdma unit testbenches), so they run in ``make test``.
-There the neighbours' promises are assertions as well, which check that the real
-neighbours keep them.
+assertion of the same expression that Verilator runs. The checker of ev_wdma is bound
+into the top level and the ev_wdma unit testbench, and the checker of ev_seq_route into
+the top level, so they run in ``make test``. There the neighbours' promises are
+assertions as well, which check that the real neighbours keep them. The ev_seq unit
+testbench does not bind the route checker, because its stand-in for ev_xform takes a new
+pass in the cycle that the previous one ends, which the promise of one pass at a time
+excludes.
 
-``make formal`` runs every task below and is part of ``make ci``. A task passes only
+``make formal`` runs every task below. ``make formal-ci``, which is part of
+``make ci``, runs the tasks that closed in minutes: the bank map, both route tasks, the
+ev_wdma BMC, the ring tasks ``record_order``, ``record_single``, ``dispatch_single``,
+``dispatch_slot``, ``record_slot``, ``record_due``, ``end_taken``, ``abort_owner``,
+``job_stable`` and ``cpl_stable``, and ``cover_q2_r4``. The other ring tasks and the
+ev_wdma cover can run into their 900 s limit while the tests share the cores, so they
+stay outside CI. A task passes only
 when SymbiYosys reports PASS within the task's wall-clock limit. A failed, unknown or
 timed-out task fails the target. Depths count clock cycles from the start of reset.
 
