@@ -858,8 +858,8 @@ Continuous integration time
 ---------------------------
 
 The CI script installs what the tests use and runs ``make ci``, which is ``make lint``,
-``make test``, ``make elab`` and ``make mutants`` in one make with one job per core. The
-aim is ten minutes on an eight-core machine.
+``make test``, ``make elab``, ``make formal-ci``, ``make coverage`` and ``make mutants``
+in one make with one job per core. The aim is half an hour on an eight-core machine.
 
 Almost all of the time is the C++ compile of the Verilator models, 20 to 250 CPU seconds
 each, and one long run. ``tb-test-recover_perf`` simulates RECOVER (4096, 2048) with 4 KiB

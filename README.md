@@ -24,11 +24,11 @@ shards, n - k a power of two and k/n of at least 0.5.
 | RECOVER (erasures, up to n - k) | built, tested at the top level (random erasure sets, all parity erased, exactly n - k, errors, abort, reset) |
 | DELTA (parity update after one shard is rewritten) | built, tested at the top level |
 | REPAIR (errors and erasures, n - k up to 256) | built, tested at the top level (within and beyond the bound, solve limit, abort and reset in a solve) |
-| VERIFY (syndromes, suspects located per failing column, n - k above 256 from the top 256 syndromes) | built, tested at the top level (clean stripes, bad shards within and beyond the bound, abort in a solve); JOBS reads 0x3E |
+| VERIFY (syndromes, suspects located per failing column, n - k above 256 from the top 256 syndromes) | built, tested at the top level (clean stripes, bad shards within and beyond the bound, a solve that would take the suspects past n - k, abort in a solve); JOBS reads 0x3E |
 | Eight rings, weighted round-robin, completion ring, interrupt coalescing, abort | built, tested |
 | Descriptor validation, read and write errors, fetch errors, reset in traffic | built, tested |
-| Clock enable per unit, idle gating, Q-channel quiesce with retention, wake on doorbell | built (ev_pwr), tested at the top level with the clock stopped |
-| m = 8 and 16, 4 to 32 lanes, maximum lg n 6 to 12 | ENCODE and descriptor validation pass at all 36 points of `make sweep`; VERIFY runs there too, but was run only at the three points of `sweep-ci`; the other decode jobs are tested at the default build only |
+| Clock enable per unit, idle gating, Q-channel quiesce with retention, wake on doorbell | built (ev_pwr, QREQn through a two-flop synchronizer), tested at the top level with the clock stopped, every handshake count checked exactly |
+| m = 8 and 16, 4 to 32 lanes, maximum lg n 6 to 12 | ENCODE, DELTA, VERIFY, RECOVER, REPAIR and descriptor validation pass at the three points of `sweep-ci`; `make sweep` runs them at all 36 points, where only ENCODE and descriptor validation have been run |
 
 The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 
