@@ -172,6 +172,7 @@ Weaknesses found by review
        DELTA and REPAIR are tested at the top level only.
    * - Formal proofs outside CI
      - ``make formal-ci`` runs the proofs that close in minutes. The ring tasks
+       ``abort_owner`` (60 s in one run, past its 900 s limit in a ``make ci``),
        ``record_owner``, ``dispatch_entry``, ``abort_forward``, ``fetch_single``,
        ``abort_held``, ``ack_clean``, ``ack_expected``, ``fetch_stable``,
        ``dispatch_enabled`` and ``fetch_enabled``, the ring BMC tasks and the ev_wdma

@@ -1009,10 +1009,11 @@ excludes.
 ``make formal`` runs every task below. ``make formal-ci``, which is part of
 ``make ci``, runs the tasks that closed in minutes: the bank map, both route tasks, the
 ev_wdma BMC, the ring tasks ``record_order``, ``record_single``, ``dispatch_single``,
-``dispatch_slot``, ``record_slot``, ``record_due``, ``end_taken``, ``abort_owner``,
-``job_stable`` and ``cpl_stable``, and ``cover_q2_r4``. The other ring tasks and the
-ev_wdma cover can run into their 900 s limit while the tests share the cores, so they
-stay outside CI. A task passes only
+``dispatch_slot``, ``record_slot``, ``record_due``, ``end_taken``, ``job_stable`` and
+``cpl_stable``, and ``cover_q2_r4``. The other ring tasks and the ev_wdma cover can run
+into their 900 s limit while the tests share the cores, so they stay outside CI.
+``abort_owner`` closed in 60 s in one run and ran past 900 s in a ``make ci``, so it
+stays outside too. A task passes only
 when SymbiYosys reports PASS within the task's wall-clock limit. A failed, unknown or
 timed-out task fails the target. Depths count clock cycles from the start of reset.
 

@@ -34,8 +34,9 @@ formal:
 # fetch_single, abort_held, ack_clean, ack_expected, fetch_stable, dispatch_enabled,
 # fetch_enabled), the ring BMC tasks and the ev_wdma cover stay in make formal only,
 # because each can run into its 900 s limit while the tests share the cores.
+# abort_owner closed in 60 s once and ran past 900 s in a make ci, so it stays out too.
 FORMAL_CI_RING = record_order record_single dispatch_single dispatch_slot record_slot \
-	record_due end_taken abort_owner job_stable cpl_stable
+	record_due end_taken job_stable cpl_stable
 FORMAL_CI_TARGETS = formal-bank-map formal-route formal-wdma-bmc \
 	$(addprefix formal-ring-pdr_q2_r2_,$(FORMAL_CI_RING)) formal-ring-cover_q2_r4
 
