@@ -56,11 +56,24 @@ Features not built
        end on any netlist, and the full-size netlist has not been simulated. The
        gate-level tests use the project's macro models, which the RTL tests never
        use, so a tiling fault in the RAM wrapper would first show there.
-   * - Coverage figures
-     - ``make coverage`` collects line and toggle coverage of a subset of 33
-       top-level tests (not in CI). No branch or cover-point figure is collected,
-       and the last figures are from a working tree before the final edits (see the
-       verification plan).
+   * - Coverage shortfalls
+     - ``make coverage`` meets 90 % of lines and of branches for every unit and the
+       whole design (95.5 % and 97.3 %), except ev_seq's lines at 89.1 %, whose
+       unreached points are mostly stop branches of the decode programs in states no
+       test stops in. Six of the 63 cover points are not hit: unaligned shard starts on
+       reads and on writes, an all-zero stripe, a lost round-robin credit, an abort of
+       all eight queues with work in each, and a reset with every queue loaded. The
+       last is a corner case of the requirements that ``tb-test-reset_traffic``
+       drives, so either the property or the test falls short. Each is listed in
+       ``dv/cov/known_shortfalls.txt``. These figures come from one ``make -k ci``
+       without the data of ``tb-test-recover_perf``.
+   * - Cover properties
+     - Some cover properties approximate their row of the verification plan:
+       ``rw_overlap_c`` does not check that the reads and writes belong to one job,
+       the page-split covers catch only a continuation burst issued right after the
+       first part, and a validation-rule cover fires whenever its rule is broken, even
+       if another rule is broken too. They read nets inside ev_top and ev_csr, so a
+       rename there breaks the ``tb_top`` build.
 
 Failing tests
 -------------

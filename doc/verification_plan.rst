@@ -917,12 +917,14 @@ branches of configurations that no test builds.
 time than plain ones, but there is no second build or run of any test (see the
 implementation notes, Continuous integration time).
 
-The whole of ``make coverage`` has not been run yet, so ``known_shortfalls.txt`` is
-still empty. The figures below come from the instrumented runs of ``csr-test``,
-``pwr-unit``, ``test-fix-m16_l16``, ``test-twid-m16`` and ``test-fifo`` alone, read
-with ``dv/cov/cov_report.py`` on their data files. Units with no figure were not run
-instrumented. The exclusions are the default arms of three fully decoded state
-machines and two constant functions.
+The figures below are from one ``make -k ci`` of the current tree (``make coverage``,
+264 runs of unit and top-level tests), read with ``dv/cov/cov_report.py``. The ev_seq
+unit runs of that make had failed on a stale build and were run again before the
+report, and ``tb-test-recover_perf`` was still running, so its data is not in them.
+Every unit and the whole design meet 90 % of branches, and every unit but ev_seq meets
+90 % of lines. The exclusions are the default arms of three fully decoded state machines
+and the constant functions that build a localparam table or size (ev_twid, ev_gf_mul,
+ev_loc and ev_pkg), whose points never run.
 
 .. list-table::
    :header-rows: 1
@@ -935,6 +937,13 @@ machines and two constant functions.
      - Branch points
      - Hit
      - Branch %
+   * - common
+     - 13
+     - 13
+     - 100.0
+     - 32
+     - 32
+     - 100.0
    * - ev_csr
      - 73
      - 73
@@ -942,6 +951,34 @@ machines and two constant functions.
      - 166
      - 165
      - 99.4
+   * - ev_fix
+     - 31
+     - 31
+     - 100.0
+     - 36
+     - 36
+     - 100.0
+   * - ev_kes
+     - 211
+     - 211
+     - 100.0
+     - 246
+     - 239
+     - 97.2
+   * - ev_loc
+     - 205
+     - 201
+     - 98.0
+     - 384
+     - 383
+     - 99.7
+   * - ev_pkg
+     - 6
+     - 6
+     - 100.0
+     - 0
+     - 0
+     - none
    * - ev_pwr
      - 15
      - 15
@@ -949,13 +986,34 @@ machines and two constant functions.
      - 14
      - 14
      - 100.0
-   * - ev_fix
-     - 30
-     - 30
+   * - ev_rdma
+     - 121
+     - 112
+     - 92.6
+     - 152
+     - 146
+     - 96.1
+   * - ev_seq
+     - 284
+     - 253
+     - 89.1
+     - 466
+     - 445
+     - 95.5
+   * - ev_spad
+     - 40
+     - 40
      - 100.0
-     - 34
-     - 34
+     - 74
+     - 74
      - 100.0
+   * - ev_top
+     - 3
+     - 3
+     - 100.0
+     - 0
+     - 0
+     - none
    * - ev_twid
      - 12
      - 12
@@ -963,34 +1021,37 @@ machines and two constant functions.
      - 16
      - 16
      - 100.0
-   * - ev_xform (``ev_gf_mul`` only)
-     - 6
-     - 6
-     - 100.0
-     - 2
-     - 2
-     - 100.0
-   * - common (``ev_fifo`` only)
-     - 3
-     - 3
-     - 100.0
-     - 14
-     - 14
-     - 100.0
-   * - All of the above
-     - 139
-     - 139
-     - 100.0
-     - 246
-     - 245
-     - 99.6
+   * - ev_wdma
+     - 120
+     - 116
+     - 96.7
+     - 146
+     - 141
+     - 96.6
+   * - ev_xform
+     - 151
+     - 141
+     - 93.4
+     - 168
+     - 157
+     - 93.5
+   * - Whole design
+     - 1,285
+     - 1,227
+     - 95.5
+     - 1,900
+     - 1,848
+     - 97.3
 
-ev_rdma, ev_wdma, ev_spad, ev_xform, ev_seq, ev_loc and ev_kes have no figure yet, and
-no cover point of the Cover points table has been read from a run. The one branch missed in
-ev_csr is the ``else`` of a halt that arrives while the engine is already halted. The
-constant functions that build a table of a localparam have points that never run, so
-each one that a report lists is excluded. The first whole ``make coverage`` will list
-more of them, and its misses go into ``known_shortfalls.txt`` or get a test.
+ev_seq misses the line target at 89.1 %. Its 31 unreached line points are mostly the
+stop branches of the decode-tile, VERIFY and DELTA programs in states where no test
+stops a job. 57 of the 63 cover points are hit. The six that are not are listed in
+``dv/cov/known_shortfalls.txt`` with their reasons: an unaligned shard start on a read
+and on a write as the properties are written, an all-zero stripe, a queue losing its
+round-robin credit, an abort of all eight queues with work in each, and a reset with
+every queue loaded as the property is written. The last is one of the corner cases of
+the requirements, which ``tb-test-reset_traffic`` does drive, so the property or the
+test is at fault, and this is not resolved.
 
 Formal proofs
 -------------

@@ -46,6 +46,7 @@ The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 | Idle clock gating and quiesce | enables low 64 cycles after idle, quiesce accepted within 256 cycles | every enable low 64 cycles after the last write response; idle quiesce accepted after 9 cycles | `make tb-test-power_idle_gating`, `make tb-test-power_quiesce` |
 | Small-job throughput: ENCODE (16, 8), 64-byte shards, rung back to back | reported, no target | 4.68 jobs per 1,000 cycles on one queue and 4.69 on eight queues with near memory (2 to 12 cycles); 0.60 and 0.60 with memory latency 300 to 400 cycles | `make tb-test-host_small_jobs` |
 | Parity write-out of ENCODE (1024, 960), 4 KiB shards | reported, no target | one 32-beat burst per tile row (mean 32.00 beats); 0.356 write beats per cycle during write-out | `make tb-test-host_write_bursts` |
+| Line and branch coverage of the unit and top-level tests | 90 % per unit and for the whole block, every cover point hit | whole block 95.5 % of lines and 97.3 % of branches; every unit at 90 % or more but ev_seq's lines (89.1 %); 57 of 63 cover points hit (the misses are listed) | `make coverage` |
 | Clock, full-size design after synthesis, ASAP7 | 360 MHz | not measured on the current design (`make synth` did not finish in two attempts); per unit after synthesis, slow corner, no wire model: ev_fix +931 ps, ev_kes +915 ps, ev_seq +570 ps setup slack, hold met at both corners; the whole design before the decode units: +521 ps | `make synth`, `make synth-unit-fix`, `make synth-unit-kes`, `make synth-unit-seq` |
 | Layout through the OpenROAD flow | routed, no DRC, no negative slack | one part routed: twid, 4,932 cells, no DRC error, +1,614 ps setup and +50 ps hold worst over both corners; the seq part stopped in clock tree synthesis and, with wider macro halos, in macro placement; no other part run | `make pnr-part-twid`, `make pnr-part-seq` |
 
