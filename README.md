@@ -36,25 +36,27 @@ The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| ENCODE (1024, 960), 4 KiB shards, memory latency 300 to 400 cycles | at least 4.0 data symbols per cycle | 4.914 | `make tb-test-encode_perf` |
+| ENCODE (1024, 960), 4 KiB shards, memory latency 300 to 400 cycles | at least 4.0 data symbols per cycle | 4.911 | `make tb-test-encode_perf` |
 | Scratchpad symbol reads per butterfly, same workload | at most 0.7 | 0.625 | `make tb-test-encode_perf` |
 | Parity-buffer reads per butterfly, same workload | reported | 0.333 | `make tb-test-encode_perf` |
 | RECOVER (4096, 2048), 2,048 erased, 4 KiB shards, latency 300 to 400 cycles | within 1.3x of the model's bound of 5,788,288 cycles | 6,123,109 cycles, 1.058x | `make tb-test-recover_perf` (bound: `make model-count`) |
 | Erasure locator of (4096, 2048), 2,048 erased | about 60,000 cycles (plan) | 32,184 cycles | `make loc-unit` |
-| REPAIR solve at n - k = 256, 1, 16 and 128 errors | none | 2,060, 26,115 and 211,965 cycles (model: 1,440, 23,040 and 184,320 solver cycles at 16 butterflies per cycle) | `make kes-unit` |
-| Abort during a REPAIR or VERIFY solve | none | acknowledged 46 to 207 cycles after the ABORT write | `make tb-test-repair_stop`, `make tb-test-verify_stop` |
-| Idle clock gating and quiesce | enables low 64 cycles after idle, quiesce accepted within 256 cycles | every enable low 64 cycles after the last write response; idle quiesce accepted after 9 cycles | `make tb-test-power_idle_gating`, `make tb-test-power_quiesce` |
-| Small-job throughput: ENCODE (16, 8), 64-byte shards, rung back to back | reported, no target | 4.68 jobs per 1,000 cycles on one queue and 4.69 on eight queues with near memory (2 to 12 cycles); 0.60 and 0.60 with memory latency 300 to 400 cycles | `make tb-test-host_small_jobs` |
+| REPAIR solve at n - k = 256, 1, 16 and 128 errors | none | 2,072, 26,307 and 213,501 cycles (model: 1,440, 23,040 and 184,320 solver cycles at 16 butterflies per cycle) | `make kes-unit` |
+| Abort during a REPAIR or VERIFY solve | none | ABORT_DONE 212 to 243 cycles after the ABORT write, ev_kes idle after 166 to 207 | `make tb-test-repair_stop`, `make tb-test-verify_stop` |
+| Idle clock gating and quiesce | enables low 64 cycles after idle, quiesce accepted within 256 cycles | every enable low 64 cycles after the last unit activity, which is the last write response; idle quiesce accepted after 11 cycles | `make tb-test-power_idle_gating`, `make tb-test-power_quiesce` |
+| Small-job throughput: ENCODE (16, 8), 64-byte shards, rung back to back | reported, no target | 4.57 jobs per 1,000 cycles on one queue and 4.58 on eight queues with near memory (2 to 12 cycles); 0.60 and 0.59 with memory latency 300 to 400 cycles | `make tb-test-host_small_jobs` |
 | Parity write-out of ENCODE (1024, 960), 4 KiB shards | reported, no target | one 32-beat burst per tile row (mean 32.00 beats); 0.356 write beats per cycle during write-out | `make tb-test-host_write_bursts` |
 | Line and branch coverage of the unit and top-level tests | 90 % per unit and for the whole block, every cover point hit | whole block 95.5 % of lines and 97.3 % of branches; every unit at 90 % or more but ev_seq's lines (89.1 %); 57 of 63 cover points hit (the misses are listed) | `make coverage` |
-| Clock, full-size design after synthesis, ASAP7 | 360 MHz | not measured on the current design (`make synth` did not finish in two attempts); per unit after synthesis, slow corner, no wire model: ev_fix +931 ps, ev_kes +915 ps, ev_seq +570 ps setup slack, hold met at both corners; the whole design before the decode units: +521 ps | `make synth`, `make synth-unit-fix`, `make synth-unit-kes`, `make synth-unit-seq` |
-| Layout through the OpenROAD flow | routed, no DRC, no negative slack | one part routed: twid, 4,932 cells, no DRC error, +1,614 ps setup and +50 ps hold worst over both corners; the seq part stopped in clock tree synthesis and, with wider macro halos, in macro placement; no other part run | `make pnr-part-twid`, `make pnr-part-seq` |
+| Clock, full-size design after synthesis, ASAP7 | 360 MHz | not measured on the current design: `make synth`, now module by module, was killed for lack of memory after 90 minutes in one attempt, and a second had not finished; per unit after synthesis on the current RTL, slow corner, no wire model: ev_fix +931 ps, ev_xform +1,319 ps, ev_wdma +44 ps setup slack, hold met at the fast corner | `make synth`, `make synth-unit-fix`, `make synth-unit-xform`, `make synth-unit-wdma` |
+| Layout through the OpenROAD flow | every part routed, no DRC, no negative slack at both corners | one of 22 parts routed and passing, on older RTL: twid, 4,932 cells, no DRC error, +1,614 ps setup and +50 ps hold worst over both corners; fix, loc_forney and seq reached detailed routing or placement but did not finish; paths through a part without a flop fail by 93 to 616 ps | `make pnr`, `make pnr-part-twid`, `make pnr-report` |
 
 The synthesis figures use an ideal clock and no wire model (see
 `doc/implementation.rst`). The layout build (4 lanes, n up to 256, small halves, from
 the same configuration struct as the default build) is far larger than the flow routes
 here in a few hours, because the 512-bit AXI beat sets most of its size, so `make pnr`
-takes it unit by unit from the same configuration and SDC.
+lays it out unit by unit, in parts of at most about 40,000 cells, from the same
+configuration and SDC, and `make pnr-report` puts every part's routed figures in one
+table.
 
 ## Using it
 
