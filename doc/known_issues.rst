@@ -169,11 +169,6 @@ Weaknesses found by review
        enable is low list each unit's valids by hand, so a new port must be added to
        them. Level inputs (``array_half``, the bad-row maps, ``fix_cfg``) are not
        checked against the enables.
-   * - Power test with reset
-     - ``tb-test-power_reset`` fails its exact check that every register ready is high
-       three cycles after QREQn rises, in the rounds where reset is released with
-       QREQn high. The other checks of the test pass. The cause was not found, and the
-       test is in ``dv/tb/known_failures.txt``.
    * - Abort and reset in a solve
      - ``tb-test-repair_stop`` and ``tb-test-verify_stop`` find the solve through
        ev_kes's activity bit, which is also high while a command or a coefficient is
