@@ -191,6 +191,11 @@ Weaknesses found by review
        not rerun after the dispatch overlap, and ``bmc_q3_r2`` now runs to 24 cycles
        with no cover at that size. ``make formal`` as a whole has not been run to the
        end.
+   * - Route checker in the ev_seq unit testbench
+     - The ev_seq_route checker is bound at the top level only. The ev_seq unit
+       testbench's stand-in for ev_xform takes a new pass in the cycle that its
+       previous pass ends, which the checker's neighbour rule excludes, so that
+       testbench runs without it.
    * - Lemmas of the ring proofs
      - ``abort_owner`` and ``dispatch_entry`` are unbounded only together with lemma
        assertions on ev_csr's internal state, which are proved in the same task.
