@@ -922,6 +922,11 @@ The following changes cut the CPU time and shorten the chain:
      - 70
      - 7
 
+With coverage collected from every run, ``tb-test-recover_perf`` took 1,602 CPU
+seconds (1,838 s of wall time) in a ``make -k ci`` of the current tree, which took 45
+minutes on a partly cached tree with layout and synthesis runs beside it. The figures
+below are from before coverage joined CI.
+
 These CPU figures were taken on the shared machine with a load of 15 to 35. The final
 ``.ci/run`` on a clean clone with an empty home folder, with a layout run of two
 threads beside it, took 36 minutes (12,838 CPU seconds, 6.2 cores busy on average).

@@ -119,12 +119,13 @@ Missed or reduced figures
      - A solve drops the prefetched next tile, which costs one more tile load per
        solve.
    * - CI time
-     - ``.ci/run`` took 36 minutes on a clean clone with an empty home folder on the
-       eight-core machine (12,838 CPU seconds, a layout run beside it on two cores),
-       against an aim of ten. ``tb-test-recover_perf`` alone simulates for about 17
-       minutes while the other targets share the cores, and starts only after the
-       engine build, and four mutant rows rebuild the whole engine. See the
-       implementation notes, Continuous integration time.
+     - ``.ci/run`` has not been timed on a clean clone with the present content. One
+       ``make -k ci`` on a tree whose unit and engine objects were partly in the compiler
+       cache, with layout and synthesis runs beside it, took 45 minutes, against an aim
+       of half an hour. The chain is the engine build and then
+       ``tb-test-recover_perf``, which with the coverage instrumentation simulates for
+       1,602 CPU seconds (about 570 before), so it alone takes about half an hour. A
+       threaded build of that test (``TB_PERF_THREADS``) has not been tried.
    * - Pass overhead
      - One pass is in flight at a time, and each costs about 20 cycles of drain and
        set-up, 4 more with ev_fix on the path. The registered buffer-port request of

@@ -39,7 +39,7 @@ The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 | ENCODE (1024, 960), 4 KiB shards, memory latency 300 to 400 cycles | at least 4.0 data symbols per cycle | 4.911 | `make tb-test-encode_perf` |
 | Scratchpad symbol reads per butterfly, same workload | at most 0.7 | 0.625 | `make tb-test-encode_perf` |
 | Parity-buffer reads per butterfly, same workload | reported | 0.333 | `make tb-test-encode_perf` |
-| RECOVER (4096, 2048), 2,048 erased, 4 KiB shards, latency 300 to 400 cycles | within 1.3x of the model's bound of 5,788,288 cycles | 6,123,109 cycles, 1.058x | `make tb-test-recover_perf` (bound: `make model-count`) |
+| RECOVER (4096, 2048), 2,048 erased, 4 KiB shards, latency 300 to 400 cycles | within 1.3x of the model's bound of 5,788,288 cycles | 6,127,671 cycles, 1.059x | `make tb-test-recover_perf` (bound: `make model-count`) |
 | Erasure locator of (4096, 2048), 2,048 erased | about 60,000 cycles (plan) | 32,184 cycles | `make loc-unit` |
 | REPAIR solve at n - k = 256, 1, 16 and 128 errors | none | 2,072, 26,307 and 213,501 cycles (model: 1,440, 23,040 and 184,320 solver cycles at 16 butterflies per cycle) | `make kes-unit` |
 | Abort during a REPAIR or VERIFY solve | none | ABORT_DONE 212 to 243 cycles after the ABORT write, ev_kes idle after 166 to 207 | `make tb-test-repair_stop`, `make tb-test-verify_stop` |
