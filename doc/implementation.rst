@@ -313,6 +313,15 @@ single beats. Later RTL changes will move every figure.
      - 1,812
      - 47
    * - ``synth-unit-kes``
+     - ``3a2b597``
+     - 78,358
+     - 7,089
+     - 64
+     - 21,322
+     - 970
+     - 1,738
+     - 8
+   * - ``synth-unit-kes``
      - working tree, later
      - 75,875
      - not counted
@@ -322,12 +331,15 @@ single beats. Later RTL changes will move every figure.
      - 1,723
      - 8
 
-Only ev_xform, ev_wdma and ev_fix have figures on the current RTL (``41faa79``,
+Only ev_xform, ev_wdma, ev_fix and ev_kes have figures on the current RTL (``41faa79``,
 ``4fb3d85``, which adds the skid register of ev_wdma, and ``3a2b597``, which has ev_fix's
 Forney stage). The worst path of ev_fix is still the port-to-port request valid passed to
 ev_loc (``xf_req_valid_i`` to ``forney_req_valid_o``, 931 ps), and the Forney multiply,
 now fed from ``factor_q``, is not among the 20 worst register-to-register paths, whose
-worst has 1,812 ps. The machine was shared by other
+worst has 1,812 ps. In ev_kes on ``3a2b597``, with ``cmd_ready_o`` and the buffer-port
+request registered, neither path is among the worst any more. The worst path is now
+``stop_i`` to ``pass_valid_o`` (970 ps, against 915 ps for ``stop_i`` to ``cmd_ready_o``
+before), which stays combinational so that no pass request rises once a stop is seen. The machine was shared by other
 long runs (a load average of 40 to 50 on eight cores, with no free memory), and the
 ``synth-unit-xform`` run took 52 minutes to get through Yosys with 10 minutes of CPU
 time. The other units were not run again.

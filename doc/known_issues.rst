@@ -17,10 +17,14 @@ Features not built
    * - Layout (``make pnr``)
      - One of the 22 parts is routed and passes every check: ``make pnr-part-twid``,
        on RTL older than the decode units' timing changes (see the implementation
-       notes, Routed parts). With 6 um macro halos and 30 % utilization the ``seq``
-       part passed the placement steps where it stopped before, and ``fix`` and
-       ``loc_forney`` reached detailed routing, but none of the three finished on this
-       machine, so there are no routed figures for them. No other part has been run on
+       notes, Routed parts). ``make pnr-part-fix`` (on ``41faa79``, under the earlier
+       50 % cut budget) routed its 10,592 cells with no DRC error and no unrouted net,
+       register-to-register setup +1,932 ps and hold +26 ps at the slow corner, and
+       failed setup by 158 ps (WC) and 77 ps (BC) on the port-to-port path
+       ``xf_req_valid_i`` to ``forney_req_valid_o``. With 6 um macro halos and 30 %
+       utilization the ``seq`` part passed the placement steps where it stopped
+       before, and ``loc_forney`` reached detailed routing, but neither finished on
+       this machine. No other part has been run on
        the current RTL, ``make pnr`` has not run as a whole and the parts are not
        assembled. ``kes`` (47,170 cells) is split into ``kes`` and ``kes_lambda`` with
        estimated sizes of about 27,700 and 19,500 cells, and ``xform_transpose``,
@@ -156,10 +160,10 @@ Weaknesses found by review
    * - Timing of the decode and write-out units
      - ev_fix's Forney multiply now has a stage of its own (``FixLatency`` 4), ev_kes
        registers its buffer-port request and its ``cmd_ready_o``, and ev_wdma's beat
-       and status readys come from a skid register. ``synth-unit-kes`` and
-       ``synth-unit-fix`` have figures only from before these changes (+915 ps and
-       +931 ps). In ev_kes, ``stop_i`` to ``pass_valid_o`` and to ``done_o`` stay
-       combinational. After its change ``synth-unit-wdma`` meets 360 MHz with 44 ps to
+       and status readys come from a skid register. After the changes
+       ``synth-unit-kes`` gives +970 ps (was +915 ps) and ``synth-unit-fix`` +931 ps,
+       whose worst path is the port-to-port request valid passed to ev_loc. In ev_kes,
+       ``stop_i`` to ``pass_valid_o`` and to ``done_o`` stay combinational. After its change ``synth-unit-wdma`` meets 360 MHz with 44 ps to
        spare on ``job_stop_i`` through the issue stage's cancel check to ``aw_o``, which
        needs a register or a balanced OR tree. ``synth-unit-xform`` (+1,319 ps) found
        neither the transposer's write crossbar nor its read unskew among the worst paths.

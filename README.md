@@ -47,8 +47,8 @@ The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 | Small-job throughput: ENCODE (16, 8), 64-byte shards, rung back to back | reported, no target | 4.57 jobs per 1,000 cycles on one queue and 4.58 on eight queues with near memory (2 to 12 cycles); 0.60 and 0.59 with memory latency 300 to 400 cycles | `make tb-test-host_small_jobs` |
 | Parity write-out of ENCODE (1024, 960), 4 KiB shards | reported, no target | one 32-beat burst per tile row (mean 32.00 beats); 0.356 write beats per cycle during write-out | `make tb-test-host_write_bursts` |
 | Line and branch coverage of the unit and top-level tests | 90 % per unit and for the whole block, every cover point hit | whole block 95.5 % of lines and 97.3 % of branches; every unit at 90 % or more but ev_seq's lines (89.1 %); 57 of 63 cover points hit (the misses are listed) | `make coverage` |
-| Clock, full-size design after synthesis, ASAP7 | 360 MHz | not measured on the current design: `make synth`, now module by module, was killed for lack of memory after 90 minutes in one attempt, and a second had not finished; per unit after synthesis on the current RTL, slow corner, no wire model: ev_fix +931 ps, ev_xform +1,319 ps, ev_wdma +44 ps setup slack, hold met at the fast corner | `make synth`, `make synth-unit-fix`, `make synth-unit-xform`, `make synth-unit-wdma` |
-| Layout through the OpenROAD flow | every part routed, no DRC, no negative slack at both corners | one of 22 parts routed and passing, on older RTL: twid, 4,932 cells, no DRC error, +1,614 ps setup and +50 ps hold worst over both corners; fix, loc_forney and seq reached detailed routing or placement but did not finish; paths through a part without a flop failed by 54 to 616 ps under the earlier 50 % cut budget | `make pnr`, `make pnr-part-twid`, `make pnr-report` |
+| Clock, full-size design after synthesis, ASAP7 | 360 MHz | not measured on the current design: `make synth`, now module by module, was killed for lack of memory after 90 minutes in one attempt, and a second had not finished; per unit after synthesis on the current RTL, slow corner, no wire model: ev_fix +931 ps, ev_kes +970 ps, ev_xform +1,319 ps, ev_wdma +44 ps setup slack, hold met at the fast corner | `make synth`, `make synth-unit-fix`, `make synth-unit-kes`, `make synth-unit-xform`, `make synth-unit-wdma` |
+| Layout through the OpenROAD flow | every part routed, no DRC, no negative slack at both corners | one of 22 parts routed and passing, on older RTL: twid, 4,932 cells, no DRC error, +1,614 ps setup and +50 ps hold worst over both corners; fix routed with no DRC error and +1,932 ps register to register, but fails setup by 158 ps on a port-to-port path; loc_forney and seq did not finish; paths through a part without a flop failed by 54 to 616 ps under the earlier 50 % cut budget | `make pnr`, `make pnr-part-twid`, `make pnr-report` |
 
 The synthesis figures use an ideal clock and no wire model (see
 `doc/implementation.rst`). The layout build (4 lanes, n up to 256, small halves, from
