@@ -50,7 +50,8 @@ Features not built
        with a keep size of 2,000 had not finished when this list was written. The
        whole block has no 360 MHz figure on the current RTL. Per unit, after synthesis
        with an ideal clock and no wire model, on the current RTL: ``synth-unit-fix``
-       +931 ps, ``synth-unit-xform`` +1,319 ps and ``synth-unit-wdma`` +44 ps worst
+       +931 ps, ``synth-unit-kes`` +970 ps, ``synth-unit-xform`` +1,319 ps and
+       ``synth-unit-wdma`` +44 ps worst
        setup slack at the slow corner, hold met at the fast corner. The other units'
        figures are older (see the implementation notes, Synthesis).
    * - Gate-level checks
