@@ -947,7 +947,7 @@ tiles" are the tiles of columns that were written before the stop.
    * - SLVERR or DECERR on a shard read, RECOVER or REPAIR
      - READ_ERROR with the shard's list index. No tile is written after the error.
        Earlier tiles stay written and DATA_WRITTEN says so. The bad-shard count is
-       |B|. Status array: READ_ERROR for the shard, UNRECOVERED for every shard in B.
+       the size of B. Status array: READ_ERROR for the shard, UNRECOVERED for every shard in B.
    * - SLVERR or DECERR on a read, DELTA
      - READ_ERROR with the list index of the parity shard or shard j, or 0xFFFD for
        the new data. Status array: the shard's code, all OK for the new data.
@@ -981,7 +981,9 @@ tiles" are the tiles of columns that were written before the stop.
        shard in B.
    * - REPAIR beyond its bound
      - FAILED with the solves used and the bad-shard count including the shards
-       located so far. Status array: UNRECOVERED for every shard in B. After a global halt, software can inspect the rings, fix the cause,
+       located so far. Status array: UNRECOVERED for every shard in B.
+
+After a global halt, software can inspect the rings, fix the cause,
 and clear ``STATUS.HALTED`` to resume. A queue halted by a fetch error resumes at the
 descriptor after the failed one when it is enabled again.
 
