@@ -108,7 +108,7 @@ during them.
 LocBuild
 --------
 
-With f = |B|, L = ceil(lg f) and F = min(L, 2), the product tree has 2^L leaves, the
+With f = ``|B|``, L = ceil(lg f) and F = min(L, 2), the product tree has 2^L leaves, the
 rows of B in row order and then the constant 1.
 
 1. Formation. The bitmap is scanned a byte at a time and one leaf is taken per cycle.
@@ -213,10 +213,10 @@ written eight at a time into column 0 of a narrow tile, which is zero up to N. O
 FFT_N at 0 gives t_i at every position. A first sweep reads the tile eight rows at a
 time and counts the zeros, the zeros at padding rows (n to N - 1) and the zeros at
 rows outside B. The command fails when the zero count differs from ``degree``, a zero
-is a padding row, no zero lies outside B, or |B| plus the new zeros exceeds T (|B| is
+is a padding row, no zero lies outside B, or ``|B|`` plus the new zeros exceeds T (``|B|`` is
 ``bad_count_i`` at the command). Otherwise a second sweep reads the tile again and
 marks the new roots in row order, one per handshake. ``roots`` and ``new_roots``
-report the counts in either case. LocRoots uses lg T only for the bound on |B| plus the new
+report the counts in either case. LocRoots uses lg T only for the bound on ``|B|`` plus the new
 zeros, so it also takes lg T = lg N, which VERIFY sends to lift that bound (LocBuild
 and LocDelta need lg T < lg N).
 
@@ -328,7 +328,7 @@ Ports
        ``new_roots`` of LocRoots (zero for the others).
    * - ``bad_rows_i``, ``bad_count_i``
      - in
-     - B and |B| from ev_rdma. The count is sampled with the command. The bitmap must
+     - B and ``|B|`` from ev_rdma. The count is sampled with the command. The bitmap must
        not change during LocBuild.
    * - ``pass_valid_o``, ``pass_ready_i``, ``pass_o``
      - out, in, out
@@ -435,7 +435,7 @@ Assertions
      - Property
    * - ``ev_loc``
      - Done lasts one cycle, passes only inside a command, coefficients and marks only
-       in LocRoots, |B| <= T at LocBuild, lg T < lg N <= lg_n_max, the bitmap stable
+       in LocRoots, ``|B|`` <= T at LocBuild, lg T < lg N <= lg_n_max, the bitmap stable
        while a command reads it, no table read while a table is written.
    * - ``ev_loc_ctrl``
      - No transform done outside a transform step, no Forney walk while the Forney

@@ -375,7 +375,7 @@ A REPAIR tile that fails step 4 is solved instead. ev_seq waits until the write-
 of the previous tile has finished, because that tile passed without the shards about
 to be located and its rows of them must not be written. Then:
 
-1. KES command to ev_kes (lg T, lg N, f = |B|), and the failing column's Omega, T
+1. KES command to ev_kes (lg T, lg N, f = ``|B|``), and the failing column's Omega, T
    coefficients from parity-buffer rows 0 to T - 1, streamed from the parity buffer's
    own port by ``ev_seq_coef``.
 2. On ev_kes's done: FAILED if the solve failed, otherwise LocRoots to ev_loc with
@@ -391,7 +391,7 @@ The tile is then decoded again from step 1, so a second column that shares the n
 shard passes. Every KES command counts as a solve, including one that fails, and the
 record carries the count. A solve needed when the solves already equal the limit fails
 the stripe. The limit is the descriptor's, raised to floor((T - f) / 2) with f the count
-of erased shards after the pointer list. ev_loc fails a solve that would push |B|
+of erased shards after the pointer list. ev_loc fails a solve that would push ``|B|``
 past T. The ownership of the pass port moves to ev_kes from the KES command to its
 done and to ev_loc from each ev_loc command to its done.
 
@@ -427,7 +427,7 @@ the first swap waits for it. Per tile:
      - FFT_T at beta* from the parity buffer into scratchpad rows 0 to T - 1 of the
        array half. These values of S on the coset stay there for the rest of the tile.
    * - 3
-     - With f = |B| above zero, one ``XfScale`` pass from those rows into the parity
+     - With f = ``|B|`` above zero, one ``XfScale`` pass from those rows into the parity
        buffer, row i times Lambda_B(beta* + omega_i). With f = 0 the factors are all
        one and the pass is left out.
    * - 4
@@ -461,13 +461,13 @@ which is the model's test for them, and the column it reports fails that test. N
 of a solve or a LocBuild touches the scratchpad, so the coset rows survive every solve
 and the tile is never loaded again. A LocRoots that is not accepted marks nothing and
 leaves ev_loc's coset table as the last LocBuild wrote it, so the next check uses that
-table without a new LocBuild. Once |B| reaches T every column is explained, so
+table without a new LocBuild. Once ``|B|`` reaches T every column is explained, so
 steps 3 to 9 are skipped for the rest of the stripe and no LocBuild follows the last
-LocRoots. ev_loc fails a LocRoots that would take |B| past T. The model lets the
-suspects grow past T in that case, so beyond the bound the two can differ there.
+LocRoots. ev_loc fails a LocRoots that would take ``|B|`` past T, and the column counts
+as unlocated, as the host interface specifies and the reference model does.
 
 The job ends OK when no tile reported a column, and MISMATCH otherwise. The record
-carries |B| as the bad-shard count, the number of KES commands as the solves (counted
+carries ``|B|`` as the bad-shard count, the number of KES commands as the solves (counted
 up to 255) and UNLOCATED. Aborts and errors stop the runner in any state as for the
 other jobs, and a solve in progress is cut short (see Errors, abort and drain).
 
@@ -499,7 +499,7 @@ eight rows of the column, which the bank map places in eight different bank grou
 
 The router also registers ev_fix's configuration with each pass: the mode of the
 pass (off for every pass of ev_loc and ev_kes and for every pass of a transform but
-its last), |B|, T, the tile width and the first column to check. A pass whose configuration differs from the
+its last), ``|B|``, T, the tile width and the first column to check. A pass whose configuration differs from the
 held one waits while ev_fix is busy, so the configuration never changes under a
 request that ev_fix still holds. Consecutive passes with ev_fix off do not wait.
 
