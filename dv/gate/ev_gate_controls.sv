@@ -3,7 +3,7 @@
 module ev_gate_controls;
 
   ev_pkg::axil_rsp_t axil_rsp;
-  ev_pkg::axi_req_t axi_req;
+  ev_pkg::axi_req_t  axi_req;
 
   function automatic int unsigned axil_bit(ev_pkg::axil_rsp_t value);
     for (int unsigned index = 0; index < $bits(value); index++) begin

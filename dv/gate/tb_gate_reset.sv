@@ -46,8 +46,8 @@ module tb_gate_reset;
 
   initial begin
     unknown = 0;
-    cycle = 0;
-    rst_n = 1'b0;
+    cycle   = 0;
+    rst_n   = 1'b0;
     repeat (ResetCycles) @(posedge clk);
     #0.5 rst_n = 1'b1;
 

@@ -129,10 +129,18 @@ package ev_tb_sweep_pkg;
     endfunction
 
     task add(string job_name, int unsigned n, int unsigned lg_t, int unsigned symbols,
-                      int unsigned queue, int unsigned new_offset = 0);
+             int unsigned queue, int unsigned new_offset = 0);
       int unsigned k = n - (1 << lg_t);
-      ev_job job = delta_job(job_name, n, lg_t, model.symbol_bytes() * (symbols + symbols % 2),
-                             $urandom_range(k - 1, 0), new_offset);
+      ev_job job = delta_job(
+          job_name,
+          n,
+          lg_t,
+          model.symbol_bytes() * (symbols + symbols % 2),
+          $urandom_range(
+              k - 1, 0
+          ),
+          new_offset
+      );
       if ($urandom_range(3, 0) == 0) job.flags = 0;
       host.submit(job, queue);
       ev_tb_log::info(name, job.describe());
@@ -171,10 +179,15 @@ package ev_tb_sweep_pkg;
     endfunction
 
     task add(string job_name, int unsigned n, int unsigned lg_t, int unsigned symbols,
-                      int unsigned erasures, ev_place_e place, int unsigned queue,
-                      bit scatter = 0);
-      ev_job job = stripe_job(job_name, ev_pkg::OpRecover, n, lg_t,
-                              model.symbol_bytes() * (symbols + symbols % 2), scatter);
+             int unsigned erasures, ev_place_e place, int unsigned queue, bit scatter = 0);
+      ev_job job = stripe_job(
+          job_name,
+          ev_pkg::OpRecover,
+          n,
+          lg_t,
+          model.symbol_bytes() * (symbols + symbols % 2),
+          scatter
+      );
       if ($urandom_range(3, 0) == 0) job.flags = 0;
       erase_random(job, erasures, place);
       host.submit(job, queue);
@@ -192,12 +205,11 @@ package ev_tb_sweep_pkg;
       add("half_rate", max_n, sweep_lg_t(lg_n, 1), sweep_symbols(model, max_n, 3), t, PlaceMixed,
           0);
       t = 1 << sweep_lg_t(lg_n, 2);
-      add("data", max_n, sweep_lg_t(lg_n, 2), sweep_symbols(model, max_n, 1),
-          $urandom_range(t, 1), PlaceData, 1);
+      add("data", max_n, sweep_lg_t(lg_n, 2), sweep_symbols(model, max_n, 1), $urandom_range(t, 1),
+          PlaceData, 1);
       t = 1 << sweep_lg_t(lg_n, 3);
       add("shortened", max_n / 4 * 3, sweep_lg_t(lg_n, 3), 40, t, PlaceParity, 2);
-      add("ragged", max_n / 2 + 3, sweep_lg_t(lg_n, 3), 65, $urandom_range(t, 1), PlaceMixed, 3,
-          1);
+      add("ragged", max_n / 2 + 3, sweep_lg_t(lg_n, 3), 65, $urandom_range(t, 1), PlaceMixed, 3, 1);
       add("t1", max_n - 1, 0, 33, 1, PlaceData, 4);
       add("pair", 2, 0, 17, 1, PlaceData, 5);
       add("t2_tiny", 5, 1, 3, 2, PlaceMixed, 6);
@@ -227,8 +239,8 @@ package ev_tb_sweep_pkg;
     // e errors at random, at most T / 2, and f erasures: T - 2e on the bound,
     // else fewer
     task add(string job_name, int unsigned n, int unsigned lg_t, int unsigned symbols,
-                      int unsigned most_errors, spread_e spread, bit on_bound,
-                      int unsigned queue, bit scatter = 0);
+             int unsigned most_errors, spread_e spread, bit on_bound, int unsigned queue,
+             bit scatter = 0);
       int unsigned t = 1 << lg_t;
       int unsigned e = $urandom_range(most_errors, 1);
       int unsigned f;
@@ -237,8 +249,14 @@ package ev_tb_sweep_pkg;
       ev_job job;
       if (2 * e > t) e = t / 2;
       f = on_bound ? t - 2 * e : $urandom_range(t - 2 * e, 0);
-      job = stripe_job(job_name, ev_pkg::OpRepair, n, lg_t,
-                       model.symbol_bytes() * (symbols + symbols % 2), scatter);
+      job = stripe_job(
+          job_name,
+          ev_pkg::OpRepair,
+          n,
+          lg_t,
+          model.symbol_bytes() * (symbols + symbols % 2),
+          scatter
+      );
       if (f != 0) begin
         pick(0, n - 1, f, chosen);
         erase_shards(job, chosen);
@@ -249,8 +267,8 @@ package ev_tb_sweep_pkg;
       host.submit(job, queue);
       jobs.push_back(job);
       planted.push_back(shards);
-      ev_tb_log::info(name, $sformatf("%s, %0d erased, %0d bad in %s", job.describe(), f, e,
-                                      spread.name()));
+      ev_tb_log::info(name, $sformatf(
+                      "%s, %0d erased, %0d bad in %s", job.describe(), f, e, spread.name()));
     endtask
 
     virtual task body();
@@ -261,8 +279,8 @@ package ev_tb_sweep_pkg;
 
       add("full", max_n, sweep_lg_t(lg_n, 2, 5), sweep_symbols(model, max_n, 3), 16,
           SpreadOneColumn, 1, 0);
-      add("ragged", max_n / 2 + 3, sweep_lg_t(lg_n, 3, 4), 65, 4, SpreadSomeColumns,
-          $urandom_range(1, 0), 1, 1);
+      add("ragged", max_n / 2 + 3, sweep_lg_t(lg_n, 3, 4), 65, 4, SpreadSomeColumns, $urandom_range(
+          1, 0), 1, 1);
       add("tile", max_n / 4 * 3, sweep_lg_t(lg_n, 3, 3), sweep_symbols(model, max_n, 0, 64), 4,
           SpreadWholeTile, 1, 2);
       add("t2_tiny", 5, 1, 3, 1, SpreadOneColumn, 1, 3);
@@ -275,10 +293,10 @@ package ev_tb_sweep_pkg;
   endclass
 
   function automatic ev_test_base create_sweep_test(string test_name, ev_env env);
-    ev_test_encode_sweep encode_sweep;
-    ev_test_delta_sweep delta_sweep;
+    ev_test_encode_sweep  encode_sweep;
+    ev_test_delta_sweep   delta_sweep;
     ev_test_recover_sweep recover_sweep;
-    ev_test_repair_sweep repair_sweep;
+    ev_test_repair_sweep  repair_sweep;
     case (test_name)
       "encode_sweep": begin
         encode_sweep = new(env);

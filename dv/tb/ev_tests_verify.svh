@@ -158,8 +158,9 @@ virtual class ev_verify_test extends ev_decode_test;
       model_wrong++;
     end
     for (int unsigned i = 0; i < job.n; i++) begin
-      if (job.prediction.status_bytes[i] != (is_suspect.exists(i) ? ev_pkg::ShardLocated :
-                                             ev_pkg::ShardOk)) begin
+      if (job.prediction.status_bytes[i] != (is_suspect.exists(
+              i
+          ) ? ev_pkg::ShardLocated : ev_pkg::ShardOk)) begin
         model_wrong++;
       end
     end

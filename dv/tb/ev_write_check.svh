@@ -171,7 +171,9 @@ class ev_write_check;
                 (running == null) ? "no running job" : running.describe()
                 ));
     end else if (running != owner && running.first_read_cycle > owner.first_read_cycle &&
-                 !share_inputs(owner, running)) begin
+                 !share_inputs(
+            owner, running
+        )) begin
       violation($sformatf(
                 "write burst at 0x%0h (%0d beats) into %s after %s started",
                 burst.ax.addr,
@@ -230,7 +232,9 @@ class ev_write_check;
       end else begin
         foreach (live[j]) begin
           if (live[j].status_enabled() && first_addr >= live[j].status_addr &&
-              first_addr < live[j].status_addr + live[j].n && started_later(live[j], owner)) begin
+              first_addr < live[j].status_addr + live[j].n && started_later(
+                  live[j], owner
+              )) begin
             kind  = WriteStatus;
             owner = live[j];
             low   = live[j].status_addr;
@@ -291,10 +295,9 @@ class ev_write_check;
 
   // A made-up job for the self-check: n shards of 128 bytes from base, the
   // listed ones written, reads at read_addr, started at a cycle (0: queued)
-  protected static function ev_job self_job(string job_name, int unsigned n, longint unsigned base,
-                                            int unsigned outputs[$], longint unsigned read_addr,
-                                            longint unsigned status_addr,
-                                            longint unsigned start_cycle);
+  protected static function ev_job self_job(
+      string job_name, int unsigned n, longint unsigned base, int unsigned outputs[$],
+      longint unsigned read_addr, longint unsigned status_addr, longint unsigned start_cycle);
     ev_job job = new(job_name);
     job.n = 16'(n);
     job.lg_t = 0;
@@ -324,13 +327,21 @@ class ev_write_check;
     longint unsigned expected = 0;
     // Cases: address, beats, bytes strobed per beat (none, the low four or all), faulty
     longint unsigned case_addr[9] = '{
-        64'h1100, 64'h1140, 64'h1180, 64'h1000, 64'h2080, 64'h3000, 64'h4080, 64'h3800, 64'h1180
+        64'h1100,
+        64'h1140,
+        64'h1180,
+        64'h1000,
+        64'h2080,
+        64'h3000,
+        64'h4080,
+        64'h3800,
+        64'h1180
     };
     int unsigned case_beats[9] = '{2, 2, 1, 1, 1, 1, 2, 1, 2};
     int unsigned case_strobed[9] = '{64, 64, 0, 64, 64, 4, 64, 4, 64};
     bit case_faulty[9] = '{0, 1, 1, 1, 1, 1, 1, 0, 0};
     queued.shard_addr[2] = 64'h1100;
-    check.report_limit = 0;
+    check.report_limit   = 0;
     check.add_job(earlier);
     check.add_job(running);
     check.add_job(queued);

@@ -70,13 +70,14 @@ module tb_selftest;
       bit found = 0;
       foreach (mem.caught_faults[c]) found |= has_text(mem.caught_faults[c], messages[i]);
       if (!found) begin
-        ev_tb_log::error("selftest", $sformatf("%s: the memory did not flag \"%s\"", what, messages[i]));
+        ev_tb_log::error("selftest", $sformatf(
+                         "%s: the memory did not flag \"%s\"", what, messages[i]));
       end
     end
     if (mem.caught_faults.size() != messages.size()) begin
-      ev_tb_log::error("selftest", $sformatf(
-                       "%s: %0d faults flagged, %0d planted", what, mem.caught_faults.size(),
-                       messages.size()));
+      ev_tb_log::error(
+          "selftest", $sformatf(
+          "%s: %0d faults flagged, %0d planted", what, mem.caught_faults.size(), messages.size()));
     end
     mem.expected_faults = 0;
   endtask
@@ -167,21 +168,23 @@ module tb_selftest;
     manager.write_fault(8, 64'h4_0000_0000, 4, 2, 1);
     expect_flagged("WLAST early", '{"WLAST on beat 2 of the 4-beat burst", "got 2 W beats"});
     manager.write_fault(9, 64'h4_0000_1000, 2, 3, 2);
-    expect_flagged("W burst longer than its AW", '{
-                   "no WLAST on the last beat of the 2-beat burst",
-                   "WLAST on beat 3 of the 2-beat burst",
-                   "got 3 W beats"
+    expect_flagged("W burst longer than its AW",
+                   '{
+                       "no WLAST on the last beat of the 2-beat burst",
+                       "WLAST on beat 3 of the 2-beat burst",
+                       "got 3 W beats"
                    });
     manager.write_fault(10, 64'h4_0000_2000, 65, 65, 64);
     expect_flagged("AW over a page", '{"longer than the 64 beats", "crosses a 4 KiB boundary"});
     manager.write_fault(11, 64'h4_0000_4000, 1, 258, 257);
-    expect_flagged("W without WLAST", '{
-                   "no WLAST on the last beat of the 1-beat burst", "runs past 256 beats without WLAST"
-                   });
+    expect_flagged(
+        "W without WLAST",
+        '{"no WLAST on the last beat of the 1-beat burst", "runs past 256 beats without WLAST"});
 
     // Write bursts of a queued job, of an ended one, and the other buffer checks
     if (ev_write_check::self_check() != 0) begin
-      ev_tb_log::error("selftest", "the write-burst check misses a planted fault on made-up bursts");
+      ev_tb_log::error("selftest",
+                       "the write-burst check misses a planted fault on made-up bursts");
     end
 
     // Reset with traffic open clears the memory's transfers

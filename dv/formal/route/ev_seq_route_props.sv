@@ -2,8 +2,8 @@
 
 module ev_seq_route_props #(
     parameter int unsigned PassBits = 8,
-    parameter int unsigned ReqBits = 8,
-    parameter int unsigned RspBits = 8
+    parameter int unsigned ReqBits  = 8,
+    parameter int unsigned RspBits  = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -11,25 +11,25 @@ module ev_seq_route_props #(
     input ev_pkg::pass_owner_e owner_i,
 
     // Pass port, with the buffer field of each pass
-    input logic                          seq_pass_valid_i,
-    input logic                          seq_pass_ready_o,
-    input logic         [PassBits-1:0]   seq_pass_i,
-    input ev_pkg::xf_buffer_e            seq_buffer_i,
-    input logic                          seq_pass_done_valid_o,
-    input logic                          loc_pass_valid_i,
-    input logic                          loc_pass_ready_o,
-    input logic         [PassBits-1:0]   loc_pass_i,
-    input ev_pkg::xf_buffer_e            loc_buffer_i,
-    input logic                          loc_pass_done_valid_o,
-    input logic                          kes_pass_valid_i,
-    input logic                          kes_pass_ready_o,
-    input logic         [PassBits-1:0]   kes_pass_i,
-    input ev_pkg::xf_buffer_e            kes_buffer_i,
-    input logic                          kes_pass_done_valid_o,
-    input logic                          pass_valid_o,
-    input logic                          pass_ready_i,
-    input logic         [PassBits-1:0]   pass_o,
-    input logic                          pass_done_valid_i,
+    input logic                              seq_pass_valid_i,
+    input logic                              seq_pass_ready_o,
+    input logic               [PassBits-1:0] seq_pass_i,
+    input ev_pkg::xf_buffer_e                seq_buffer_i,
+    input logic                              seq_pass_done_valid_o,
+    input logic                              loc_pass_valid_i,
+    input logic                              loc_pass_ready_o,
+    input logic               [PassBits-1:0] loc_pass_i,
+    input ev_pkg::xf_buffer_e                loc_buffer_i,
+    input logic                              loc_pass_done_valid_o,
+    input logic                              kes_pass_valid_i,
+    input logic                              kes_pass_ready_o,
+    input logic               [PassBits-1:0] kes_pass_i,
+    input ev_pkg::xf_buffer_e                kes_buffer_i,
+    input logic                              kes_pass_done_valid_o,
+    input logic                              pass_valid_o,
+    input logic                              pass_ready_i,
+    input logic               [PassBits-1:0] pass_o,
+    input logic                              pass_done_valid_i,
 
     // Buffer port and the three stores
     input logic               xf_buf_req_valid_i,
@@ -59,9 +59,9 @@ module ev_seq_route_props #(
   ev_pkg::xf_buffer_e  take_buffer;
 
   assign port_take = pass_valid_o && pass_ready_i;
-  assign seq_take = seq_pass_valid_i && seq_pass_ready_o;
-  assign loc_take = loc_pass_valid_i && loc_pass_ready_o;
-  assign kes_take = kes_pass_valid_i && kes_pass_ready_o;
+  assign seq_take  = seq_pass_valid_i && seq_pass_ready_o;
+  assign loc_take  = loc_pass_valid_i && loc_pass_ready_o;
+  assign kes_take  = kes_pass_valid_i && kes_pass_ready_o;
 
   always_comb begin
     take_buffer = seq_buffer_i;
@@ -85,16 +85,16 @@ module ev_seq_route_props #(
 
   // The parity buffer and ev_loc's store take ev_xform's request BufReqLatency (one)
   // cycle after it is issued, ev_kes takes it at once and registers it itself
-  logic               late_valid_q;
-  ev_pkg::xf_buffer_e late_buffer_q;
-  logic [ReqBits-1:0] late_req_q;
+  logic                             late_valid_q;
+  ev_pkg::xf_buffer_e               late_buffer_q;
+  logic               [ReqBits-1:0] late_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      late_valid_q <= 1'b0;
+      late_valid_q  <= 1'b0;
       late_buffer_q <= ev_pkg::BufParity;
     end else begin
-      late_valid_q <= xf_buf_req_valid_i && flight_buffer_q != ev_pkg::BufSolver;
+      late_valid_q  <= xf_buf_req_valid_i && flight_buffer_q != ev_pkg::BufSolver;
       late_buffer_q <= flight_buffer_q;
     end
   end

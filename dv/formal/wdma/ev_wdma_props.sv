@@ -20,15 +20,15 @@ module ev_wdma_props #(
     input logic                             cpl_rsp_valid_o,
     input logic                             cpl_rsp_ready_i,
 
-    input logic               aw_valid_o,
-    input logic               aw_ready_i,
-    input logic [IdWidth-1:0] aw_id_o,
+    input logic                             aw_valid_o,
+    input logic                             aw_ready_i,
+    input logic [              IdWidth-1:0] aw_id_o,
     input logic [ev_pkg::HostAddrWidth-1:0] aw_addr_o,
-    input logic               w_valid_o,
-    input logic               w_ready_i,
-    input logic               b_valid_i,
-    input logic               b_ready_o,
-    input logic [IdWidth-1:0] b_id_i
+    input logic                             w_valid_o,
+    input logic                             w_ready_i,
+    input logic                             b_valid_i,
+    input logic                             b_ready_o,
+    input logic [              IdWidth-1:0] b_id_i
 );
 
   localparam int unsigned Ids = 1 << IdWidth;
@@ -40,15 +40,15 @@ module ev_wdma_props #(
   logic           stopped_q;
   logic           acked_q;
   logic           ack;
-  logic     [2:0] aw_budget_q;
-  logic     [2:0] w_budget_q;
+  logic [    2:0] aw_budget_q;
+  logic [    2:0] w_budget_q;
   logic [Ids-1:0] ids_out_q;
   logic           record_take;
   logic           aw_fire;
   logic           w_fire;
   logic           b_fire;
 
-  logic status_take;
+  logic           status_take;
 
   assign status_take = stopped_q && write_valid_i && write_ready_o && write_status_i;
   assign ack = stopped_q && !acked_q && !job_stop_i && !job_start_i && !status_take && idle_o;
@@ -68,17 +68,17 @@ module ev_wdma_props #(
     end else begin
       if (job_start_i || status_take) begin
         stopped_q <= 1'b0;
-        acked_q <= 1'b0;
+        acked_q   <= 1'b0;
       end else begin
         if (job_stop_i) stopped_q <= 1'b1;
         if (ack) acked_q <= 1'b1;
       end
       if (!(acked_q || ack)) begin
         aw_budget_q <= '0;
-        w_budget_q <= '0;
+        w_budget_q  <= '0;
       end else begin
         aw_budget_q <= aw_budget_q + 3'(record_take) - 3'(aw_fire && aw_budget_q != '0);
-        w_budget_q <= w_budget_q + 3'(record_take) - 3'(w_fire && w_budget_q != '0);
+        w_budget_q  <= w_budget_q + 3'(record_take) - 3'(w_fire && w_budget_q != '0);
       end
       for (int unsigned id = 0; id < Ids; id++) begin
         if (aw_fire && 32'(aw_id_o) == id) ids_out_q[id] <= 1'b1;
@@ -92,7 +92,7 @@ module ev_wdma_props #(
   logic                                     record_open_q;
   logic [ev_pkg::HostAddrWidth-1:LineShift] record_line_q;
   logic                                     record_aw_q;
-  logic [IdWidth-1:0]                       record_id_q;
+  logic [                      IdWidth-1:0] record_id_q;
   logic                                     record_b_q;
   logic                                     record_aw;
 
@@ -137,7 +137,7 @@ module ev_wdma_props #(
   logic no_w_after_ack;
 
   assign no_aw_after_ack = !(acked_q && aw_valid_o && aw_budget_q == '0);
-  assign no_w_after_ack = !(acked_q && w_valid_o && w_budget_q == '0);
+  assign no_w_after_ack  = !(acked_q && w_valid_o && w_budget_q == '0);
 
   // A completion answer belongs to a record that is open and whose write has been answered
   logic record_answered;

@@ -528,23 +528,36 @@ module ev_repair_proof;
       expected[i] = column != 2;
     end
     result = repair.verify(shards);
-    check(result.suspect == expected && result.solves == 4 && result.unlocated_columns == 1 &&
-          result.refused_columns == 1, $sformatf(
-          "(64, 48) past T: suspects %s, %0d solves, %0d unlocated", set_text(result.suspect),
-          result.solves, result.unlocated_columns));
+    check(
+        result.suspect == expected && result.solves == 4 && result.unlocated_columns == 1 &&
+          result.refused_columns == 1,
+        $sformatf(
+        "(64, 48) past T: suspects %s, %0d solves, %0d unlocated",
+        set_text(
+            result.suspect
+        ),
+        result.solves,
+        result.unlocated_columns
+        ));
 
     shards = random_stripe(code, 4);
     foreach (expected[i]) expected[i] = 0;
     for (int i = 0; i < 16; i++) begin
-      shards[i][(i < 8) ? 0 : (i == 8) ? 1 : 2] ^= random_nonzero(gf);
+      shards[i][(i<8)?0 : (i==8)?1 : 2] ^= random_nonzero(gf);
       expected[i] = 1;
     end
     shards[5][2] ^= random_nonzero(gf);
     shards[50][3] ^= random_nonzero(gf);
     result = repair.verify(shards);
     check(result.suspect == expected && result.solves == 3 && result.unlocated_columns == 0,
-          $sformatf("(64, 48) exactly T: suspects %s, %0d solves, %0d unlocated",
-                    set_text(result.suspect), result.solves, result.unlocated_columns));
+          $sformatf(
+          "(64, 48) exactly T: suspects %s, %0d solves, %0d unlocated",
+          set_text(
+              result.suspect
+          ),
+          result.solves,
+          result.unlocated_columns
+          ));
     $display("ev_repair_proof verify: (64, 48) roots past T dropped, up to exactly T kept");
   endtask
 

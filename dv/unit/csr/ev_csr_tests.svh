@@ -499,9 +499,9 @@ class ev_csr_tests;
       host.stall_pct = 30;
       wait_abort_done(4);
       for (int unsigned i = jobs_before; i < sb.jobs.size(); i++)
-        if (sb.jobs[i].job.queue == 4)
-          ev_tb_log::error("abort_grant", $sformatf("job of q4 after its abort at offset %0d",
-                                                    offset));
+      if (sb.jobs[i].job.queue == 4)
+        ev_tb_log::error("abort_grant", $sformatf("job of q4 after its abort at offset %0d", offset
+                         ));
       sw.set_queue_ctrl(4, 1, 0);
       sw.drain();
     end
@@ -509,8 +509,8 @@ class ev_csr_tests;
 
     if (vif.abort_grant_hits == 0)
       ev_tb_log::error("abort_grant", "no abort landed in its queue's fetch grant cycle");
-    else $display("abort_grant: %0d aborts in their queue's fetch grant cycle",
-                  vif.abort_grant_hits);
+    else
+      $display("abort_grant: %0d aborts in their queue's fetch grant cycle", vif.abort_grant_hits);
   endtask
 
   // Descriptor fetch errors complete in queue order, then the queue halts
