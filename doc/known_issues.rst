@@ -70,8 +70,7 @@ Features not built
        all eight queues with work in each, and a reset with every queue loaded. The
        last is a corner case of the requirements that ``tb-test-reset_traffic``
        drives, so either the property or the test falls short. Each is listed in
-       ``dv/cov/known_shortfalls.txt``. These figures come from one ``make -k ci``
-       without the data of ``tb-test-recover_perf``.
+       ``dv/cov/known_shortfalls.txt``.
    * - Cover properties
      - Some cover properties approximate their row of the verification plan:
        ``rw_overlap_c`` does not check that the reads and writes belong to one job,

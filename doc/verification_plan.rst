@@ -917,10 +917,10 @@ branches of configurations that no test builds.
 time than plain ones, but there is no second build or run of any test (see the
 implementation notes, Continuous integration time).
 
-The figures below are from one ``make -k ci`` of the current tree (``make coverage``,
-264 runs of unit and top-level tests), read with ``dv/cov/cov_report.py``. The ev_seq
-unit runs of that make had failed on a stale build and were run again before the
-report, and ``tb-test-recover_perf`` was still running, so its data is not in them.
+The figures below are from one ``make -k ci`` of the current tree (287 runs of unit
+and top-level tests), read with ``dv/cov/cov_report.py`` as ``make coverage`` reads
+them. The ev_seq unit runs of that make had failed on a stale build and were run again
+before the report.
 Every unit and the whole design meet 90 % of branches, and every unit but ev_seq meets
 90 % of lines. The exclusions are the default arms of three fully decoded state machines
 and the constant functions that build a localparam table or size (ev_twid, ev_gf_mul,
