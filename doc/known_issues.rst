@@ -47,7 +47,8 @@ Features not built
        first run with ``SYNTH_MINIMUM_KEEP_SIZE=5000`` passed the coarse passes with
        sharing per module in about 10 minutes and was killed for lack of memory on
        the shared machine after 90 minutes in the fine-stage ``opt``. A second run
-       with a keep size of 2,000 had not finished when this list was written. The
+       with a keep size of 2,000 reached ABC's mapping, module by module, after about 1 h 50
+       min on the loaded machine and was stopped unfinished. The
        whole block has no 360 MHz figure on the current RTL. Per unit, after synthesis
        with an ideal clock and no wire model, on the current RTL: ``synth-unit-fix``
        +931 ps, ``synth-unit-kes`` +970 ps, ``synth-unit-xform`` +1,319 ps and
