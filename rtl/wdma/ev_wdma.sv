@@ -223,10 +223,14 @@ module ev_wdma #(
   logic item_valid;
   logic item_ready;
   item_t item;
+  logic addr_burst_valid;
+  logic addr_burst_ready;
+  burst_t addr_burst;
+  logic addr_busy;
+  logic addr_busy_q;
   logic burst_valid;
   logic burst_ready;
   burst_t burst;
-  logic addr_busy;
   logic aw_event_valid;
   // The event carries the whole context, of which only kind and slot count here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -295,34 +299,42 @@ module ev_wdma #(
       .busy_o             (front_busy)
   );
 
-  // Completion record: one at a time, ahead of the front end but never inside a run
+  // Completion record: one at a time, taken into a register and then sent ahead of the
+  // front end, but never inside a run
   typedef enum logic [1:0] {
     RecordIdle,
+    RecordHeld,
     RecordWait,
     RecordResponse
   } record_state_e;
 
   record_state_e record_state_q;
+  cpl_write_req_t record_q;
   logic record_take;
+  logic record_send;
   logic record_error_q;
 
-  assign cpl_req_ready_o = active_q && (record_state_q == RecordIdle) && item_ready &&
-      !front_run_open;
+  assign cpl_req_ready_o = active_q && (record_state_q == RecordIdle);
   assign record_take = cpl_req_valid_i && cpl_req_ready_o;
+  assign record_send = (record_state_q == RecordHeld) && !front_run_open;
+
+  always_ff @(posedge clk_i) begin
+    if (record_take) record_q <= cpl_req_i;
+  end
 
   always_comb begin
     item_valid = front_item_valid;
     item = front_item;
     front_item_ready = item_ready;
-    if (cpl_req_valid_i && record_state_q == RecordIdle && active_q && !front_run_open) begin
+    if (record_send) begin
       item_valid = 1'b1;
       item = '0;
       item.kind = ItemRecord;
       item.list_index = ev_pkg::NoShard;
-      item.base = cpl_req_i.addr;
+      item.base = record_q.addr;
       item.limit = LimitWidth'(RecordBytes);
       item.enable = '1;
-      item.data = ev_pkg::AxiDataWidth'(cpl_req_i.record);
+      item.data = ev_pkg::AxiDataWidth'(record_q.record);
       item.last = 1'b0;
       front_item_ready = 1'b0;
     end
@@ -341,11 +353,34 @@ module ev_wdma #(
       .item_valid_i (item_valid),
       .item_ready_o (item_ready),
       .item_i       (item),
-      .burst_valid_o(burst_valid),
-      .burst_ready_i(burst_ready),
-      .burst_o      (burst),
+      .burst_valid_o(addr_burst_valid),
+      .burst_ready_i(addr_burst_ready),
+      .burst_o      (addr_burst),
       .busy_o       (addr_busy)
   );
+
+  // Bursts wait in a FIFO in front of the issue stage. Its ready is a register, and the
+  // issue stage's ready, which depends on the burst and on the AXI readys, stays behind it.
+  ev_fifo #(
+      .Depth (BurstDepth),
+      .data_t(burst_t)
+  ) u_burst_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (addr_burst_valid),
+      .in_ready_o (addr_burst_ready),
+      .in_data_i  (addr_burst),
+      .out_valid_o(burst_valid),
+      .out_ready_i(burst_ready),
+      .out_data_o (burst)
+  );
+
+  // The address stages are busy from the cycle after an item enters them, seen a cycle
+  // late through a register. The register is never low while they hold anything.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) addr_busy_q <= 1'b0;
+    else addr_busy_q <= addr_busy || (item_valid && item_ready);
+  end
 
   ev_wdma_issue #(
       .Cfg    (Cfg),
@@ -356,7 +391,6 @@ module ev_wdma #(
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .active_i         (active_q),
-      .stop_i           (job_stop_i),
       .slots_i          (slots),
       .burst_valid_i    (burst_valid),
       .burst_ready_o    (burst_ready),
@@ -399,7 +433,8 @@ module ev_wdma #(
       record_error_q <= 1'b0;
     end else begin
       unique case (record_state_q)
-        RecordIdle: if (record_take) record_state_q <= RecordWait;
+        RecordIdle: if (record_take) record_state_q <= RecordHeld;
+        RecordHeld: if (record_send && item_ready) record_state_q <= RecordWait;
         RecordWait: begin
           if (b_valid && b_ctx.kind == ItemRecord) begin
             record_state_q <= RecordResponse;
@@ -443,7 +478,7 @@ module ev_wdma #(
   assign head = retire_ptr_q;
   assign write_ready_o = active_q && !valid_q[alloc_ptr_q];
   assign alloc = write_valid_i && write_ready_o;
-  assign pipeline_quiet = !front_busy && !addr_busy && !mid_burst;
+  assign pipeline_quiet = !front_busy && !addr_busy_q && !burst_valid && !mid_burst;
   // A slot leaves only after the front end has passed it
   assign retire = valid_q[head] && !queued_q[head] && (count_q[head] == '0) &&
       (walk_done_q[head] || (cancelled_q[head] && pipeline_quiet));
@@ -502,12 +537,12 @@ module ev_wdma #(
     write_done_o.error = error_q[head];
     write_done_o.error_index = error_index_q[head];
   end
-  // A data command that retires in the cycle of a stop counts as cancelled
-  assign write_done_valid_o = retire && !cancelled_q[head] &&
-      !(job_stop_i && cmd_q[head].kind != ev_pkg::WriteStatus);
+  // A command that retires in the cycle of a stop has had all of its B responses, so its
+  // write_done still leaves
+  assign write_done_valid_o = retire && !cancelled_q[head];
 
-  assign idle_o = active_q && (valid_q == '0) && !front_busy && !addr_busy && !issue_busy &&
-      (record_state_q != RecordWait);
+  assign idle_o = active_q && (valid_q == '0) && !front_busy && !addr_busy_q && !burst_valid &&
+      !issue_busy && (record_state_q != RecordHeld) && (record_state_q != RecordWait);
 
   // Assertions
   a_write_stable :
@@ -551,7 +586,7 @@ module ev_wdma #(
 
   a_no_cancelled_aw :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aw_event_valid && aw_event.kind == ItemShard |-> !cancelled_q[aw_event.slot] && !job_stop_i)
+      aw_event_valid && aw_event.kind == ItemShard |-> !cancelled_q[aw_event.slot])
   else $error("ev_wdma: burst of a cancelled command started");
 
   a_count_no_wrap :

@@ -60,35 +60,62 @@ module ev_wdma_addr #(
   placed_t placed_q;
   logic placed_dead;
   logic placed_advance;
+  logic placed_free;
   logic burst_valid_q;
   burst_t burst_q;
   logic burst_free;
 
-  // Address stage
-  assign item_ready_o = !placed_valid_q || placed_advance;
+  // Address stage, with a skid register in front of it. The item ready comes from the
+  // skid register alone, so the realign stage's handshake with the issue stage and the
+  // slot state stay off it.
+  placed_t placed_in;
+  logic skid_valid_q;
+  placed_t skid_q;
+  logic item_take;
+
+  always_comb begin
+    placed_in.kind = item_i.kind;
+    placed_in.slot = item_i.slot;
+    placed_in.list_index = item_i.list_index;
+    placed_in.addr = item_i.base + ev_pkg::HostAddrWidth'(item_i.offset);
+    placed_in.data = item_i.data;
+    for (int unsigned b = 0; b < Bytes; b++) begin
+      placed_in.byte_en[b] = item_i.enable[b] && (LimitWidth'(b) < item_i.limit) &&
+          !item_i.null_item;
+    end
+    placed_in.last = item_i.last;
+    placed_in.run_start = item_i.run_start;
+    placed_in.run_items = item_i.run_items;
+    placed_in.run_bytes = item_i.run_bytes;
+  end
+
+  assign item_ready_o = !skid_valid_q;
+  assign item_take = item_valid_i && item_ready_o;
+  assign placed_free = !placed_valid_q || placed_advance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       placed_valid_q <= 1'b0;
       placed_q <= '0;
-    end else if (item_valid_i && item_ready_o) begin
+    end else if (skid_valid_q && placed_free) begin
       placed_valid_q <= 1'b1;
-      placed_q.kind <= item_i.kind;
-      placed_q.slot <= item_i.slot;
-      placed_q.list_index <= item_i.list_index;
-      placed_q.addr <= item_i.base + ev_pkg::HostAddrWidth'(item_i.offset);
-      placed_q.data <= item_i.data;
-      for (int unsigned b = 0; b < Bytes; b++) begin
-        placed_q.byte_en[b] <= item_i.enable[b] && (LimitWidth'(b) < item_i.limit) &&
-            !item_i.null_item;
-      end
-      placed_q.last <= item_i.last;
-      placed_q.run_start <= item_i.run_start;
-      placed_q.run_items <= item_i.run_items;
-      placed_q.run_bytes <= item_i.run_bytes;
+      placed_q <= skid_q;
+    end else if (item_take && placed_free) begin
+      placed_valid_q <= 1'b1;
+      placed_q <= placed_in;
     end else if (placed_advance) begin
       placed_valid_q <= 1'b0;
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) skid_valid_q <= 1'b0;
+    else if (item_take && !placed_free) skid_valid_q <= 1'b1;
+    else if (placed_free) skid_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (item_take && !placed_free) skid_q <= placed_in;
   end
 
   // Realign stage
@@ -316,9 +343,13 @@ module ev_wdma_addr #(
   assign burst_valid_o = burst_valid_q;
   assign burst_o = burst_q;
 
-  assign busy_o = placed_valid_q || burst_valid_q || run_q;
+  assign busy_o = skid_valid_q || placed_valid_q || burst_valid_q || run_q;
 
   // Assertions
+  a_skid_behind_placed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_valid_q |-> placed_valid_q)
+  else $error("ev_wdma_addr: skid register holds an item ahead of the address stage");
+
   a_strobes_disjoint :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       burst_valid_o |-> (burst_o.first_strb & burst_o.second_strb) == '0)

@@ -180,6 +180,7 @@ module ev_wdma_front #(
   logic [ev_pkg::HostAddrWidth-1:0] f2_addr;
   logic f2_erased;
   logic f2_ready;
+  logic f2_got;
   logic f2_dead;
   logic f2_advance;
 
@@ -400,8 +401,9 @@ module ev_wdma_front #(
     end
   end
 
-  // Second stage: lookup response, used in the cycle it arrives or kept. The
-  // address of the last item that had a lookup stays for the rest of its run.
+  // Second stage: lookup response, kept for an item that goes straight out and used in
+  // the cycle it arrives by the row expander. The address of the last item that had a
+  // lookup stays for the rest of its run.
   logic [ev_pkg::HostAddrWidth-1:0] run_addr_q;
   logic [IndexWidth-1:0] run_index_q;
 
@@ -418,6 +420,7 @@ module ev_wdma_front #(
     end
   end
   assign f2_ready = !f2_q.need_lookup || f2_got_q || ptr_rsp_valid_i;
+  assign f2_got   = !f2_q.need_lookup || f2_got_q;
   assign f2_dead  = slots_i[f2_q.slot].dead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -590,12 +593,15 @@ module ev_wdma_front #(
   end
 
   // Tags of scratchpad reads, in request order
-  logic  tag_push;
-  logic  tag_pop;
-  logic  tag_dead;
-  logic  j_item_valid;
-  logic  j_item_ready;
-  item_t j_item;
+  logic         tag_push;
+  logic         tag_pop;
+  logic         tag_dead;
+  logic         rsp_valid;
+  logic         rsp_pop;
+  spad_rd_rsp_t rsp_head;
+  logic         j_item_valid;
+  logic         j_item_ready;
+  item_t        j_item;
 
   assign tag_push = e_valid_q && e_spad &&
       (e_skip_q ? (e_q.last && tag_in_ready && !e_dead) :
@@ -615,12 +621,26 @@ module ev_wdma_front #(
       .out_data_o (tag_head)
   );
 
+  // Read data waits in a FIFO of its own, so that the read ready is a register and the
+  // data reaches ev_wdma_addr from a register
+  ev_fifo #(
+      .Depth (RspDepth),
+      .data_t(spad_rd_rsp_t)
+  ) u_rsp_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (spad_rd_rsp_valid_i),
+      .in_ready_o (spad_rd_rsp_ready_o),
+      .in_data_i  (spad_rd_rsp_i),
+      .out_valid_o(rsp_valid),
+      .out_ready_i(rsp_pop),
+      .out_data_o (rsp_head)
+  );
+
   assign tag_dead = slots_i[tag_head.slot].dead;
-  assign j_item_valid = tag_valid && !tag_dead && (tag_head.null_item || spad_rd_rsp_valid_i);
-  assign spad_rd_rsp_ready_o = tag_valid && !tag_head.null_item && (tag_dead || j_item_ready);
-  assign tag_pop = tag_valid &&
-      (tag_head.null_item ? (tag_dead || j_item_ready) : (spad_rd_rsp_valid_i &&
-                                                           spad_rd_rsp_ready_o));
+  assign j_item_valid = tag_valid && !tag_dead && (tag_head.null_item || rsp_valid);
+  assign rsp_pop = tag_valid && !tag_head.null_item && rsp_valid && (tag_dead || j_item_ready);
+  assign tag_pop = tag_valid && (tag_head.null_item ? (tag_dead || j_item_ready) : rsp_pop);
 
   always_comb begin
     j_item = '0;
@@ -631,7 +651,7 @@ module ev_wdma_front #(
     j_item.offset = tag_head.offset;
     j_item.limit = tag_head.limit;
     j_item.enable = tag_head.enable;
-    j_item.data = spad_rd_rsp_i.data;
+    j_item.data = rsp_head.data;
     j_item.last = tag_head.last;
     j_item.null_item = tag_head.null_item;
     j_item.run_start = tag_head.run_start;
@@ -649,7 +669,7 @@ module ev_wdma_front #(
     d_item.kind = f2_q.kind;
     d_item.slot = f2_q.slot;
     d_item.list_index = f2_q.list_index;
-    d_item.base = (f2_q.kind == ItemStatus) ? status_addr_i : f2_addr;
+    d_item.base = (f2_q.kind == ItemStatus) ? status_addr_i : f2_q.reuse ? run_addr_q : f2_addr_q;
     d_item.offset = f2_offset_q;
     d_item.limit = f2_limit_q;
     d_item.enable = bytes_of(f2_q.sym_en);
@@ -660,7 +680,8 @@ module ev_wdma_front #(
     d_item.run_items = f2_q.run_items;
     d_item.run_bytes = f2_run_bytes_q;
   end
-  assign d_item_valid = f2_valid_q && !f2_q.row_mode && f2_ready && !f2_dead;
+  // The response is registered first, so that it does not run on into ev_wdma_addr
+  assign d_item_valid = f2_valid_q && !f2_q.row_mode && f2_got && !f2_dead;
 
   always_comb begin
     f2_advance = 1'b0;

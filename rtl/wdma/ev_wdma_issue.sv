@@ -19,9 +19,6 @@ module ev_wdma_issue #(
     input logic rst_ni,
     input logic active_i,
 
-    // No AW of a shard command is loaded in the cycle of a stop
-    input logic stop_i,
-
     input slot_t [ev_wdma_pkg::CmdSlots-1:0] slots_i,
 
     input  logic   burst_valid_i,
@@ -89,7 +86,7 @@ module ev_wdma_issue #(
   logic w_in_ready;
   logic w_pop;
 
-  assign dead = (burst_i.kind == ItemShard) && (slots_i[burst_i.slot].dead || stop_i);
+  assign dead = (burst_i.kind == ItemShard) && slots_i[burst_i.slot].dead;
   assign both_one_burst = burst_i.first_used && burst_i.second_used && !burst_i.split;
   assign aw_room = active_i && (!aw_valid_q || aw_ready_i) && any_free;
 

@@ -3,7 +3,9 @@ package ev_wdma_pkg;
 
   localparam int unsigned CmdSlots = 4;
   localparam int unsigned SlotWidth = $clog2(CmdSlots);
-  localparam int unsigned TagDepth = 4;
+  localparam int unsigned TagDepth = 5;
+  localparam int unsigned RspDepth = 2;
+  localparam int unsigned BurstDepth = 2;
   localparam int unsigned WDepth = 4;
   localparam int unsigned CountWidth = 7;
 

@@ -12,6 +12,7 @@ bind ev_wdma ev_wdma_props u_stop_props (
     .cpl_req_valid_i(cpl_req_valid_i),
     .cpl_req_ready_o(cpl_req_ready_o),
     .cpl_addr_i     (cpl_req_i.addr),
+    .cpl_record_i   (cpl_req_i.record),
     .cpl_rsp_valid_o(cpl_rsp_valid_o),
     .cpl_rsp_ready_i(cpl_rsp_ready_i),
     .aw_valid_o     (m_axi_req_o.aw_valid),
@@ -20,6 +21,9 @@ bind ev_wdma ev_wdma_props u_stop_props (
     .aw_addr_o      (m_axi_req_o.aw.addr),
     .w_valid_o      (m_axi_req_o.w_valid),
     .w_ready_i      (m_axi_rsp_i.w_ready),
+    .w_data_o       (m_axi_req_o.w.data),
+    .w_strb_o       (m_axi_req_o.w.strb),
+    .w_last_o       (m_axi_req_o.w.last),
     .b_valid_i      (m_axi_rsp_i.b_valid),
     .b_ready_o      (m_axi_req_o.b_ready),
     .b_id_i         (m_axi_rsp_i.b.id)

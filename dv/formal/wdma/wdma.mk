@@ -2,7 +2,7 @@
 
 WDMA_FORMAL_DIR = $(BUILD)/formal/wdma
 WDMA_FORMAL_SBY = dv/formal/wdma/wdma.sby
-WDMA_FORMAL_TASKS = bmc cover
+WDMA_FORMAL_TASKS = bmc data cover
 WDMA_FORMAL_LIMIT = 900
 WDMA_FORMAL_RTL = $(filter-out +%,$(shell cat rtl/wdma/ev_wdma.f))
 

@@ -1,20 +1,24 @@
-# No write of a job after ev_wdma has acknowledged its stop, layout build, inputs free
+# Stop and completion-record checks of ev_wdma at its ports, layout build, inputs free
 [tasks]
 prove
 bmc
+data
 cover
 
 [options]
 prove: mode prove
 bmc: mode bmc
 bmc: depth 20
+data: mode bmc
+data: depth 13
 cover: mode cover
 cover: depth 20
 
 [engines]
 prove: abc pdr
 bmc: abc bmc3
-cover: smtbmc bitwuzla
+data: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang --ignore-assertions -DSYNTHESIS -DEV_TB_CFG_LAYOUT -Irtl/pkg -Idv/unit/rdma \
@@ -25,6 +29,8 @@ read_slang -DFORMAL -DSYNTHESIS -DEV_TB_CFG_LAYOUT -Irtl/pkg -Idv/unit/rdma \
   rtl/pkg/ev_pkg.sv dv/unit/rdma/ev_dma_tb_pkg.sv dv/formal/wdma/ev_wdma_props.sv \
   dv/formal/wdma/ev_wdma_formal.sv --top ev_wdma_formal
 prep -top ev_wdma_formal
+bmc: chformal -assert -remove c:*record_data_a
+data: chformal -assert -remove t:$check c:*record_data_a %d
 
 [files]
 rtl/pkg rtl/pkg

@@ -9,6 +9,7 @@ class ev_wdma_write;
   bit expect_error;
   int unsigned expect_error_index;
   bit cancelled;
+  longint unsigned cancel_cycle;
   longint unsigned addresses[$];
 endclass
 
@@ -197,7 +198,10 @@ class ev_wdma_env;
     stop_cycle   = ctrl.cycle;
     stop_armed   = 1;
     foreach (pending[i]) begin
-      if (pending[i].cmd.kind != ev_pkg::WriteStatus) pending[i].cancelled = 1;
+      if (pending[i].cmd.kind != ev_pkg::WriteStatus) begin
+        pending[i].cancelled = 1;
+        pending[i].cancel_cycle = stop_cycle;
+      end
     end
     drive_edge();
     vif.job_stop = 0;
@@ -320,6 +324,21 @@ class ev_wdma_env;
     end
   endtask
 
+  // Acknowledgement of the last stop as the stop checker bound into the unit sees it
+  task wait_stop_acked(int unsigned limit = 200000);
+    int unsigned guard = 0;
+    forever begin
+      @(posedge vif.clk_i);
+      #(SampleDelay);
+      if (vif.stop_acked) return;
+      guard++;
+      if (guard > limit) begin
+        ev_tb_log::error(name, "stop never acknowledged");
+        return;
+      end
+    end
+  endtask
+
   // Cancelled commands never complete, so they leave the queue here
   task wait_writes(int unsigned limit = 2000000);
     int unsigned guard = 0;
@@ -365,6 +384,10 @@ class ev_wdma_env;
       if (!vif.rst_ni) continue;
       if (vif.write_done_valid && vif.idle) ev_tb_log::error(name, "write_done while idle");
       if (!vif.write_done_valid) continue;
+      // The oldest command may end in the cycle of the stop, all of its writes answered
+      if (pending.size() != 0 && pending[0].cancelled && pending[0].cancel_cycle == ctrl.cycle) begin
+        pending[0].cancelled = 0;
+      end
       while (pending.size() != 0 && pending[0].cancelled) void'(pending.pop_front());
       if (pending.size() == 0) begin
         ev_tb_log::error(name, $sformatf(

@@ -269,6 +269,53 @@ class ev_wdma_tests;
       parity_tiles(job, 7, 0);
       env.wait_idle();
     end
+    stop_quiet();
+  endtask
+
+  // Stop with data writes still queued and no status command after it. The stop is
+  // acknowledged by the first idle cycle, and from then on the unit's stop checker
+  // allows only completion records on the bus, which keep coming during the watch.
+  task stop_quiet();
+    for (int unsigned round = 0; round < 4; round++) begin
+      ev_dma_job   job = env.make_job(64, 4, 4096, round % 2);
+      int unsigned queued;
+      int unsigned records;
+      env.mem.set_far();
+      env.mem.set_backpressure(round % 2 == 0 ? 60 : 100);
+      env.cpl_enable = 1;
+      env.start_job(job);
+      for (int unsigned i = 0; i < 3; i++) begin
+        env.send_write(
+            env.rows_cmd(
+            ev_pkg::WriteRows, ev_pkg::WriteSrcXform, 0, 8, 0, job.t, 0, 256 * i, 256, 0, next_tag()
+            ));
+      end
+      env.wait_cycles($urandom_range(200, 20));
+      queued = env.pending.size();
+      if (queued == 0) ev_tb_log::error(name, "no data write queued at the stop");
+      env.stop_job();
+
+      // Watch for 3000 cycles after the acknowledgement
+      env.wait_stop_acked();
+      records = env.cpl_checked;
+      env.wait_cycles(3000);
+      if (!env.vif.stop_acked) ev_tb_log::error(name, "stop watch ended without a job start");
+      if (env.cpl_checked == records) begin
+        ev_tb_log::error(name, "no record answered after the acknowledgement");
+      end
+
+      env.cpl_enable = 0;
+      env.wait_writes();
+      env.wait_idle();
+      while (env.xform_beats.size() != 0) env.wait_cycles(10);
+      env.wait_cycles(20);
+      env.stop_armed = 0;
+      env.mem.set_fast();
+      job = env.make_job(64, 4, 1024, 0);
+      env.start_job(job);
+      parity_tiles(job, 7, 0);
+      env.wait_idle();
+    end
   endtask
 
   // Reset in mid-traffic, then a command in the first cycle after reset

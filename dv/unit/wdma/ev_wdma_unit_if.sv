@@ -45,4 +45,7 @@ interface ev_wdma_unit_if (
   logic job_stop;
   logic data_written;
   logic idle;
+
+  // From the stop checker bound into ev_wdma
+  logic stop_acked;
 endinterface

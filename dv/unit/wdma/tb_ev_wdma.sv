@@ -74,6 +74,8 @@ module tb_ev_wdma;
       .idle_o             (unit_if.idle)
   );
 
+  assign unit_if.stop_acked = dut.u_stop_props.acked_q;
+
   // Read channels must stay quiet
   always @(posedge clk) begin
     if (unit_if.rst_ni && axi_req.ar_valid) ev_tb_log::error("tb", "ev_wdma drives AR");
