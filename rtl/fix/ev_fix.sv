@@ -1,11 +1,10 @@
 // Decode fix-up on the scratchpad request path of ev_xform. Every array request goes through a
 // fixed pipeline of FixLatency stages. In FixForney mode the write data of every enabled slot is
-// multiplied by its row's Forney factor, which ev_loc returns two cycles after the request
-// enters and which is one for every row outside B. The factors are registered as they arrive,
-// so the multiply has the next stage to itself. In FixCheck mode the unit watches the
-// buffer-port writes and fails every column below cfg.col_count that has a nonzero symbol at a
-// row from cfg.erasures to cfg.rows - 1, keeping the lowest failing column at or above
-// cfg.col_from.
+// multiplied by its row's Forney factor, which ev_loc returns two cycles after the registered
+// request leaves this unit and which is one for every row outside B. The factor goes straight
+// into the product in the last stage. In FixCheck mode the unit watches the buffer-port writes
+// and fails every column below cfg.col_count that has a nonzero symbol at a row from
+// cfg.erasures to cfg.rows - 1, keeping the lowest failing column at or above cfg.col_from.
 
 module ev_fix #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
@@ -69,7 +68,7 @@ module ev_fix #(
   localparam col_t NoColumn = '1;
 
   if (FixLatency != ForneyLatency + 2) begin : g_latency_check
-    $error("ev_fix: the Forney product needs a stage of its own after the factors arrive");
+    $error("ev_fix: the Forney factors must arrive in the last stage");
   end
 
   // Request pipeline
@@ -108,23 +107,19 @@ module ev_fix #(
     end
   end
 
-  // Forney factors, asked for as the request enters
-  assign forney_req_valid_o = xf_req_valid_i && xf_req_i.write && forney_mode;
-  assign forney_req_row_o   = xf_req_i.row;
+  // Forney factors, asked for from the first stage. The request leaves a register because the
+  // row goes through the top-level wiring and ev_loc to the table RAMs with no cycle to spare.
+  logic forney_valid_q;
 
-  // Forney factors, registered in the stage they arrive
-  logic arrive_valid;
-  logic [Slots-1:0] arrive_scale;
-  sym_t [Slots-1:0] factor_q;
-
-  assign arrive_valid = valid_q[ForneyLatency-1];
-  assign arrive_scale = scale_q[ForneyLatency-1];
-
-  always_ff @(posedge clk_i) begin
-    if (arrive_valid && arrive_scale != '0) factor_q <= forney_factor_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) forney_valid_q <= 1'b0;
+    else forney_valid_q <= xf_req_valid_i && xf_req_i.write && forney_mode;
   end
 
-  // Forney product in the last stage
+  assign forney_req_valid_o = forney_valid_q;
+  assign forney_req_row_o   = request_q[0].row;
+
+  // Forney product in the last stage, where the factors arrive
   arr_req_t last_request;
   logic [Slots-1:0] last_scale;
   sym_t [AccessSyms-1:0] product;
@@ -138,7 +133,7 @@ module ev_fix #(
         .Width(SymWidth),
         .Poly (Cfg.field_poly)
     ) u_mul (
-        .a_i(factor_q[symbol/SlotCols]),
+        .a_i(forney_factor_i[symbol/SlotCols]),
         .b_i(last_request.wdata[symbol]),
         .p_o(product[symbol])
     );
@@ -326,14 +321,9 @@ module ev_fix #(
   else $error("ev_fix: first failing column rose without a clear");
   assert property (@(posedge clk_i) disable iff (!rst_ni) first_col_q != NoColumn |-> fail_q)
   else $error("ev_fix: failing column without a failure");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive_valid && arrive_scale != '0 |->
-                   !$isunknown(
-      forney_factor_i
-  ))
-  else $error("ev_fix: Forney factor unknown when it arrives");
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[FixLatency-2] &&
                    last_scale != '0 |-> !$isunknown(
-      factor_q
+      forney_factor_i
   ))
   else $error("ev_fix: Forney factor unknown when it is used");
 
@@ -342,13 +332,13 @@ module ev_fix #(
   always_comb begin
     factors_agree = 1'b1;
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      if (arrive_scale[slot] && !bad_rows_i[request_q[ForneyLatency-1].row[slot]] &&
+      if (last_scale[slot] && !bad_rows_i[last_request.row[slot]] &&
           forney_factor_i[slot] != sym_t'(1))
         factors_agree = 1'b0;
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive_valid |-> factors_agree)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[FixLatency-2] |-> factors_agree)
   else $error("ev_fix: Forney factor of a row outside B is not one");
 `endif
 

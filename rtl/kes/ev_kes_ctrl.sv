@@ -428,7 +428,7 @@ module ev_kes_ctrl #(
       end
       PhDone: begin
         started_d = 1'b0;
-        phase_d   = (fail_q || stopping) ? PhIdle : PhStream;
+        phase_d   = (fail_q || stop_q) ? PhIdle : PhStream;
       end
       PhStop: begin
         started_d = 1'b0;
@@ -489,11 +489,14 @@ module ev_kes_ctrl #(
   // requested, an inversion in flight, the tracker and the end of the r_0 column, which ev_seq
   // always sends in full after the command. The ready is a register, so a command can still be
   // taken in the first cycle of a stop. stop_q follows stop_i while idle to stop that solve too.
+  // The pass port and the done see only stop_q, to keep stop_i off the unit's outputs, so a
+  // pass request can still rise in the first cycle of a stop, and a stop that rises in the
+  // done cycle leaves that done as it is.
   assign stopping = stop_i || stop_q;
   assign stoppable = !(phase_q inside {PhIdle, PhDone, PhStream, PhStop});
   assign drained = !xform_busy_i && !lambda_busy_q && !track_busy_i && !io_busy_i && column_done_q;
   assign sweep_abort_o = (phase_q == PhStop);
-  assign xform_stop_o = stopping;
+  assign xform_stop_o = stop_q;
   assign coef_drop_o = (phase_q == PhStop) && !column_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -593,7 +596,7 @@ module ev_kes_ctrl #(
 
   always_comb begin
     done_o = '0;
-    done_o.fail = fail_q || stopping;
+    done_o.fail = fail_q || stop_q;
     done_o.degree = 16'(deg_tc_q);
   end
 

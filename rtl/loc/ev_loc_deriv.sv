@@ -22,7 +22,10 @@ module ev_loc_deriv #(
     input logic [3:0] lg_coefs_i,  // lg U, coefficients in the root tile
     input logic [3:0] lg_t_i,
     input logic [3:0] lg_deriv_rows_i,  // rows of the derivative tile that its transform reads
+    // Only the array and the layout of the root tile are used
+    /* verilator lint_off UNUSEDSIGNAL */
     input acc_t root_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [1:0] coset_array_i,
     input logic [1:0] deriv_array_i,
     input logic [SymWidth-1:0] fold_factor_i,  // s_r-hat(beta*)
@@ -56,6 +59,30 @@ module ev_loc_deriv #(
 
   localparam factor_table_t DerivFactors = factor_table();
 
+  // Sizes and tiles, taken at the start, so that the accesses and the done follow registers
+  // only. Only the choice of the first state reads the inputs directly.
+  logic [3:0] lg_coefs_q;
+  logic [3:0] lg_t_q;
+  logic [3:0] lg_deriv_rows_q;
+  logic [1:0] root_array_q;
+  logic root_narrow_q;
+  logic [3:0] root_lg_cols_q;
+  logic [1:0] coset_array_q;
+  logic [1:0] deriv_array_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      lg_coefs_q <= lg_coefs_i;
+      lg_t_q <= lg_t_i;
+      lg_deriv_rows_q <= lg_deriv_rows_i;
+      root_array_q <= root_i.array;
+      root_narrow_q <= root_i.narrow;
+      root_lg_cols_q <= root_i.lg_cols;
+      coset_array_q <= coset_array_i;
+      deriv_array_q <= deriv_array_i;
+    end
+  end
+
   // Sizes: h = min(U, T) coefficients take part, in G = max(1, h / 8) groups
   logic [3:0] lg_used;
   logic [3:0] lg_groups;
@@ -66,15 +93,15 @@ module ev_loc_deriv #(
   logic top_present;
   logic [RowWidth-1:0] top_row;
 
-  assign lg_used = (lg_coefs_i < lg_t_i) ? lg_coefs_i : lg_t_i;
+  assign lg_used = (lg_coefs_q < lg_t_q) ? lg_coefs_q : lg_t_q;
   assign lg_groups = (lg_used > 4'd3) ? lg_used - 4'd3 : 4'd0;
   assign groups = group_t'(1) << lg_groups;
-  assign coset_groups = (lg_t_i > 4'd3) ? group_t'(1) << (lg_t_i - 4'd3) : group_t'(1);
-  assign deriv_groups = (lg_deriv_rows_i > 4'd3) ? group_t'(1) << (lg_deriv_rows_i - 4'd3) :
+  assign coset_groups = (lg_t_q > 4'd3) ? group_t'(1) << (lg_t_q - 4'd3) : group_t'(1);
+  assign deriv_groups = (lg_deriv_rows_q > 4'd3) ? group_t'(1) << (lg_deriv_rows_q - 4'd3) :
       group_t'(1);
   assign used = count_t'(1) << lg_used;
   assign top_present = lg_t_i < lg_coefs_i;
-  assign top_row = RowWidth'(1) << lg_t_i;
+  assign top_row = RowWidth'(1) << lg_t_q;
 
   typedef enum logic [2:0] {
     Idle,
@@ -215,11 +242,10 @@ module ev_loc_deriv #(
   acc_t read;
 
   always_comb begin
-    read = root_i;
-    read.write = 1'b0;
-    read.sym_en = '0;
-    read.wdata = '0;
-    read.block = '0;
+    read = '0;
+    read.array = root_array_q;
+    read.narrow = root_narrow_q;
+    read.lg_cols = root_lg_cols_q;
     read.group = GroupWidth'(top_row >> 3);
     if (state_q == Sum) begin
       read.group = GroupWidth'(step_q == '0 ? group_q : group_q + (group_t'(1) << (step_q - 4'd1)));
@@ -366,15 +392,15 @@ module ev_loc_deriv #(
   assign fill = (state_q == Fill);
 
   always_comb begin
-    deriv_write = root_i;
-    deriv_write.array = deriv_array_i;
+    deriv_write = '0;
+    deriv_write.array = deriv_array_q;
+    deriv_write.narrow = root_narrow_q;
+    deriv_write.lg_cols = root_lg_cols_q;
     deriv_write.write = 1'b1;
-    deriv_write.block = '0;
     deriv_write.sym_en = '1;
-    deriv_write.wdata = '0;
     deriv_write.group = GroupWidth'(fill ? fill_q : write_group_q);
     fold_write = deriv_write;
-    fold_write.array = coset_array_i;
+    fold_write.array = coset_array_q;
     if (!fill) begin
       for (int unsigned slot = 0; slot < Slots; slot++) begin
         deriv_write.wdata[slot*SlotCols] = write_deriv_q[slot];
@@ -402,6 +428,11 @@ module ev_loc_deriv #(
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == Idle)
   else $error("ev_loc_deriv: start while active");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   state_q != Idle |-> lg_coefs_i == lg_coefs_q && lg_t_i == lg_t_q &&
+                   lg_deriv_rows_i == lg_deriv_rows_q && root_i.array == root_array_q &&
+                   coset_array_i == coset_array_q && deriv_array_i == deriv_array_q)
+  else $error("ev_loc_deriv: sizes or tiles changed during the step");
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> state_q == Idle)
   else $error("ev_loc_deriv: done without returning to idle");
 `endif

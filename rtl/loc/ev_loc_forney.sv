@@ -27,7 +27,10 @@ module ev_loc_forney #(
     input logic [3:0] lg_t_i,
     input logic [3:0] lg_n_i,
     input logic [(1 << RowWidth)-1:0] bad_rows_i,
+    // Only the array and the layout of the read tile are used
+    /* verilator lint_off UNUSEDSIGNAL */
     input acc_t tile_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [SymWidth-1:0] top_factor_i,  // Dh_r
 
     output logic [2:0] acc_valid_o,
@@ -147,14 +150,26 @@ module ev_loc_forney #(
     end
   end
 
+  // The read tile and its group mask are taken at the start, so the read request leaves
+  // registers only. Both hold for the whole step.
+  acc_t read_tile_q;
+  logic [GroupWidth-1:0] read_mask_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      read_tile_q <= '0;
+      read_tile_q.array <= tile_i.array;
+      read_tile_q.narrow <= tile_i.narrow;
+      read_tile_q.lg_cols <= tile_i.lg_cols;
+      read_mask_q <= read_mask_i;
+    end
+  end
+
   always_comb begin
     acc_valid_o = {2'b00, issue};
     acc_o = '0;
-    acc_o[0] = tile_i;
-    acc_o[0].write = 1'b0;
-    acc_o[0].block = '0;
-    acc_o[0].group = GroupWidth'(group_q) & read_mask_i;
-    acc_o[0].sym_en = '0;
+    acc_o[0] = read_tile_q;
+    acc_o[0].group = GroupWidth'(group_q) & read_mask_q;
   end
 
   // Read tags, and the values of each read into the FIFO
@@ -386,13 +401,15 @@ module ev_loc_forney #(
     end
   end
 
-  assign done_o = active_q && !walking_q && !start_i && outstanding_q == '0 && pending_q == '0 &&
-      !emit;
+  assign done_o = active_q && !walking_q && outstanding_q == '0 && pending_q == '0 && !emit;
 
   // Assertions
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !walking_q && !active_q)
   else $error("ev_loc_forney: start while active");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   active_q |-> tile_i.array == read_tile_q.array && read_mask_i == read_mask_q)
+  else $error("ev_loc_forney: read tile or group mask changed during the walk");
   assert property (@(posedge clk_i) disable iff (!rst_ni) den_valid_q |-> den_q != '0)
   else $error("ev_loc_forney: zero denominator for a row in B");
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag_valid_q[Latency-1] |-> pending_ready)

@@ -97,9 +97,10 @@ module tb_ev_fix #(
   int passes;
   longint unsigned cycle;
 
-  // Expected scratchpad requests by the cycle they must appear in, Forney factor rows by the
-  // cycle their factors are due
+  // Expected scratchpad requests and Forney requests by the cycle they must appear in, Forney
+  // factor rows by the cycle their factors are due
   arr_req_t expect_req[longint unsigned];
+  forney_rows_t forney_due[longint unsigned];
   forney_rows_t factor_due[longint unsigned];
   arr_req_t last_write;
   bit have_write;
@@ -305,6 +306,18 @@ module tb_ev_fix #(
         end
       end
 
+      // Forney requests, registered, so a cycle after the array request
+      if (rst_n) begin
+        if (forney_due.exists(cycle)) begin
+          if (forney_req_valid !== 1'b1) error("Forney request missing");
+          else if (forney_req_row !== forney_due[cycle]) error("Forney request rows wrong");
+          factor_due[cycle+ForneyLatency] = forney_due[cycle];
+          forney_due.delete(cycle);
+        end else if (forney_req_valid !== 1'b0) begin
+          error("unexpected Forney request");
+        end
+      end
+
       // Forney factors due in this cycle
       for (int q = 0; q < Slots; q++) forney_factor[q] = sym_t'(random_sym());
       if (factor_due.exists(cycle)) begin
@@ -321,13 +334,8 @@ module tb_ev_fix #(
       clear = clear_next;
       #1;
       if (rst_n) begin
-        bit want_forney;
-        want_forney = xf_valid && xf_next.write && cfg.mode == ev_pkg::FixForney;
-        if (forney_req_valid !== want_forney) error("Forney request valid wrong");
-        if (want_forney) begin
-          if (forney_req_row !== xf_next.row) error("Forney request rows wrong");
-          factor_due[cycle+ForneyLatency] = xf_next.row;
-        end
+        if (xf_valid && xf_next.write && cfg.mode == ev_pkg::FixForney)
+          forney_due[cycle+1] = xf_next.row;
         if (clear_next) model_clear();
         if (xf_valid) begin
           expect_req[cycle+Latency] = forney_of(xf_next);
@@ -507,6 +515,7 @@ module tb_ev_fix #(
           if (result.fail !== 1'b0 || result.first_col !== '1) error("result not cleared by reset");
         end
         expect_req.delete();
+        forney_due.delete();
         factor_due.delete();
         have_write = 1'b0;
         any_xf = 1'b0;

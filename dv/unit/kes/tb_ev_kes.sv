@@ -251,8 +251,9 @@ module tb_ev_kes #(
         errors++;
       end
       if (stop && kes_pass_valid && !kes_pass_ready) stopped_waiting++;
-      if (stop && kes_pass_valid && !kes_pass_valid_q) begin
-        $display("ERROR: pass request raised while stop_i is high at cycle %0d", cycle);
+      // The unit sees the stop a cycle late, so a request may still rise in its first cycle
+      if (stop && stop_q && kes_pass_valid && !kes_pass_valid_q) begin
+        $display("ERROR: pass request raised after the first cycle of stop_i at cycle %0d", cycle);
         errors++;
       end
       // The ready is a register, so it falls in the second cycle of a stop
