@@ -26,6 +26,7 @@ class ev_axi_bresp;
   logic [1:0] resp;
   longint unsigned due;
   longint unsigned seq;
+  ev_axi_burst burst;
 endclass
 
 // Observers of the traffic (scoreboard, performance counters)
@@ -38,6 +39,11 @@ virtual class ev_mem_listener;
                                         logic [1:0] resp, longint unsigned beat_cycle);
   // A whole write burst, paired with its address, before its beats are reported
   virtual function void write_burst(ev_axi_burst burst, const ref ev_axi_wbeat beats[$]);
+  endfunction
+  // A burst taken on AR or AW, and its last read beat or its write response
+  virtual function void burst_accepted(bit is_write, ev_axi_burst burst);
+  endfunction
+  virtual function void burst_completed(bit is_write, ev_axi_burst burst, longint unsigned cycle);
   endfunction
 endclass
 
@@ -572,9 +578,10 @@ class ev_axi_mem;
     if (vif.req.ar_valid && vif.rsp.ar_ready) begin
       ev_axi_burst burst = new();
       check_address(0, vif.req.ar);
-      burst.ax  = vif.req.ar;
+      burst.ax = vif.req.ar;
       burst.due = now + latency(0);
       burst.seq = seq_counter++;
+      burst.accept_cycle = now;
       reads[vif.req.ar.id].push_back(burst);
       reads_outstanding++;
       read_bursts++;
@@ -584,6 +591,7 @@ class ev_axi_mem;
                        "%0d reads outstanding, the limit is %0d", reads_outstanding, read_limit));
       end
       foreach (listeners[i]) listeners[i].address_accepted(0, vif.req.ar, now);
+      foreach (listeners[i]) listeners[i].burst_accepted(0, burst);
     end
   endfunction
 
@@ -595,6 +603,7 @@ class ev_axi_mem;
       void'(reads[r_burst.ax.id].pop_front());
       reads_outstanding--;
       r_locked = null;
+      foreach (listeners[i]) listeners[i].burst_completed(0, r_burst, now);
     end else begin
       r_burst.beats_done++;
       if (!interleave) r_locked = r_burst;
@@ -626,6 +635,7 @@ class ev_axi_mem;
             $sformatf("%0d writes outstanding, the limit is %0d", writes_outstanding, write_limit));
       end
       foreach (listeners[i]) listeners[i].address_accepted(1, vif.req.aw, now);
+      foreach (listeners[i]) listeners[i].burst_accepted(1, burst);
     end
   endfunction
 
@@ -711,10 +721,11 @@ class ev_axi_mem;
           listeners[i].write_beat(line, beats[b].data, beats[b].strb, resp, beats[b].cycle);
         end
       end
-      bresp.id   = burst.ax.id;
+      bresp.id = burst.ax.id;
       bresp.resp = resp;
-      bresp.due  = now + latency(1);
-      bresp.seq  = burst.seq;
+      bresp.due = now + latency(1);
+      bresp.seq = burst.seq;
+      bresp.burst = burst;
       bresps[bresp.id].push_back(bresp);
       bresps_pending++;
     end
@@ -726,5 +737,6 @@ class ev_axi_mem;
     void'(bresps[b_current.id].pop_front());
     bresps_pending--;
     writes_outstanding--;
+    foreach (listeners[i]) listeners[i].burst_completed(1, b_current.burst, now);
   endfunction
 endclass

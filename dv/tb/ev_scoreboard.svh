@@ -122,6 +122,7 @@ class ev_scoreboard extends ev_mem_listener;
     cq_prod  = 0;
     cq_cons  = 0;
     cq_phase = 1;
+    writes.on_reset();
   endfunction
 
   // Jobs whose buffers are live: pending, in every queue
@@ -179,6 +180,29 @@ class ev_scoreboard extends ev_mem_listener;
         end
       end
     end
+  endfunction
+
+  // Transfers as the write check charges them to jobs; descriptor fetches are
+  // no job's
+  virtual function void burst_accepted(bit is_write, ev_axi_burst burst);
+    ev_job jobs[$];
+    live_jobs(jobs);
+    if (is_write) begin
+      writes.write_accepted(burst, jobs);
+      return;
+    end
+    for (
+        longint unsigned line = burst.ax.addr >> 6;
+        line <= (burst.ax.addr >> 6) + burst.ax.len;
+        line++
+    ) begin
+      if (in_rings(line)) return;
+    end
+    writes.read_accepted(burst, jobs);
+  endfunction
+
+  virtual function void burst_completed(bit is_write, ev_axi_burst burst, longint unsigned cycle);
+    writes.transfer_done(burst);
   endfunction
 
   virtual function void write_burst(ev_axi_burst burst, const ref ev_axi_wbeat beats[$]);

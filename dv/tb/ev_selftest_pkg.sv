@@ -279,6 +279,51 @@ package ev_selftest_pkg;
     endfunction
   endclass
 
+  // The write check on the memory's traffic, with made-up jobs standing in for
+  // the scoreboard's pending ones
+  class ev_write_probe extends ev_mem_listener;
+    ev_write_check check;
+    ev_job live[$];
+    longint unsigned cq_base;
+    int unsigned cq_entries = 2;
+
+    function new(longint unsigned cq_base);
+      this.cq_base = cq_base;
+      check = new();
+    endfunction
+
+    // Jobs come queue by queue in ring order, as the scoreboard holds them
+    function void add(ev_job job);
+      int unsigned at = live.size();
+      foreach (live[j]) begin
+        if (live[j].queue > job.queue && at == live.size()) at = j;
+      end
+      live.insert(at, job);
+      check.add_job(job);
+    endfunction
+
+    virtual function void address_accepted(bit is_write, ev_pkg::axi_ax_t ax,
+                                           longint unsigned cycle);
+    endfunction
+
+    virtual function void write_beat(longint unsigned line, ev_line_t data, ev_strb_t strb,
+                                     logic [1:0] resp, longint unsigned beat_cycle);
+    endfunction
+
+    virtual function void burst_accepted(bit is_write, ev_axi_burst burst);
+      if (is_write) check.write_accepted(burst, live);
+      else check.read_accepted(burst, live);
+    endfunction
+
+    virtual function void burst_completed(bit is_write, ev_axi_burst burst, longint unsigned cycle);
+      check.transfer_done(burst);
+    endfunction
+
+    virtual function void write_burst(ev_axi_burst burst, const ref ev_axi_wbeat beats[$]);
+      check.check_burst(burst, beats, live, cq_base, cq_entries);
+    endfunction
+  endclass
+
   // Register file behind the AXI4-Lite port, with random readys
   class ev_axil_register_stub;
     virtual ev_axil_if vif;

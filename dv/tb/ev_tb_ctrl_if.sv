@@ -20,6 +20,13 @@ interface ev_tb_ctrl_if (
   logic [31:0] pbuf_reads;
   logic probes_present;
 
+  // State registers of ev_seq's job control and runners, valid when probes_present
+  int job_state;
+  int encode_state;
+  int decode_state;
+  int verify_state;
+  int delta_state;
+
   // Datapath clock enables and unit activity, indexed by ev_pkg::gate_e
   logic [ev_pkg::NumGates-1:0] gate_en;
   logic gate_probes_present;

@@ -1,6 +1,8 @@
 // Test selection by name
 
 `include "ev_tests_cov.svh"
+`include "ev_tests_corner.svh"
+`include "ev_tests_stop_states.svh"
 
 function automatic ev_test_base create_test(string test_name, ev_env env);
   ev_test_encode_perf encode_perf;
@@ -48,6 +50,13 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
   ev_test_verify_stop verify_stop;
   ev_test_decode_errors decode_errors;
   ev_test_verify_past_t verify_past_t;
+  ev_test_stop_states_encode stop_states_encode;
+  ev_test_stop_states_delta stop_states_delta;
+  ev_test_stop_states_verify stop_states_verify;
+  ev_test_stop_states_recover stop_states_recover;
+  ev_test_stop_states_repair stop_states_repair;
+  ev_test_stop_states_reset stop_states_reset;
+  ev_test_stop_states_repair_solve stop_states_repair_solve;
   case (test_name)
     "encode_perf": begin
       encode_perf = new(env);
@@ -229,7 +238,35 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
       verify_past_t = new(env);
       return verify_past_t;
     end
-    default: return null;
+    "stop_states_encode": begin
+      stop_states_encode = new(env);
+      return stop_states_encode;
+    end
+    "stop_states_delta": begin
+      stop_states_delta = new(env);
+      return stop_states_delta;
+    end
+    "stop_states_verify": begin
+      stop_states_verify = new(env);
+      return stop_states_verify;
+    end
+    "stop_states_recover": begin
+      stop_states_recover = new(env);
+      return stop_states_recover;
+    end
+    "stop_states_repair": begin
+      stop_states_repair = new(env);
+      return stop_states_repair;
+    end
+    "stop_states_repair_solve": begin
+      stop_states_repair_solve = new(env);
+      return stop_states_repair_solve;
+    end
+    "stop_states_reset": begin
+      stop_states_reset = new(env);
+      return stop_states_reset;
+    end
+    default: return create_corner_test(test_name, env);
   endcase
 endfunction
 

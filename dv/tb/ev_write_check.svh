@@ -20,9 +20,15 @@ endclass
 
 // Every write burst must land in exactly one buffer: one output shard of a job
 // (its strobed bytes inside that shard), one job's status array, or one
-// completion record. The buffer must be the running job's, the live job whose
-// reads began last, because jobs never overlap: a queued job has not started,
-// and an earlier one has ended. The byte values are the scoreboard's business.
+// completion record. The buffers come from the descriptors, and the job that
+// owns one must be able to run when the burst's address is taken. We follow
+// the host interface's ordering for that. One job runs at a time and ends only
+// when every transfer it issued is complete, and the next dispatch waits for
+// the previous record's B response, so at most two jobs without a record in
+// memory have been dispatched, each queue's in ring order. A transfer is
+// charged to a job only when no other job that could be running may own it,
+// so a read of a line that a queued job shares with the running one proves
+// nothing. The byte values are the scoreboard's business.
 class ev_write_check;
   string name = "write_check";
   int unsigned report_limit = 8;
@@ -35,10 +41,27 @@ class ev_write_check;
   bit keep_bursts;
   ev_shard_burst shard_bursts[$];
 
+  // A check of the checker can announce the faults it plants, and reads back
+  // what was caught
+  int unsigned expected_faults;
+  string caught_faults[$];
+
   // Output shards of every job the scoreboard has seen, by line: job slot and
   // list index packed as slot * 65536 + index
   protected ev_job jobs[$];
   protected int unsigned line_owners[longint unsigned][$];
+
+  // Index that stands for the status array among a job's buffers
+  localparam int unsigned StatusArray = 32'hFFFF_FFFF;
+
+  // Dispatch as the traffic shows it: the cycle of each job's first transfer
+  // that only it can own, its transfers still open, and the owner of each
+  protected longint unsigned dispatch_cycle[ev_job];
+  protected int unsigned open_transfers[ev_job];
+  protected ev_job transfer_owner[ev_axi_burst];
+
+  // Jobs that could be running when each write burst's address was taken
+  protected ev_job could_run[ev_axi_burst][$];
 
   function void add_job(ev_job job);
     int unsigned slot = jobs.size();
@@ -85,101 +108,183 @@ class ev_write_check;
 
   protected function void violation(string message);
     violations++;
+    if (expected_faults != 0) begin
+      expected_faults--;
+      caught_faults.push_back(message);
+      ev_tb_log::info(name, {"expected fault caught: ", message});
+      return;
+    end
     if (violations <= report_limit) ev_tb_log::error(name, message);
   endfunction
 
-  // A job starts with its first read. Its started flag is no use here, because
-  // the scoreboard also sets it when a write burst to its outputs is accepted.
-  protected static function bit has_read(ev_job job);
-    return job.first_read_cycle != 0;
+  // Reset drops every transfer in flight without its completion
+  function void on_reset();
+    open_transfers.delete();
+    transfer_owner.delete();
+    could_run.delete();
   endfunction
 
-  // Of two candidate owners, the one whose reads began last; a job that has
-  // not started loses to one that has
-  protected static function bit started_later(ev_job job, ev_job than);
-    if (than == null) return 1;
-    if (!has_read(job)) return 0;
-    return !has_read(than) || job.first_read_cycle > than.first_read_cycle;
+  protected function bit seen(ev_job job);
+    return dispatch_cycle.exists(job);
   endfunction
 
-  // Output shard of a live job that holds the byte, or null. When the shards
-  // of several live jobs hold it, the latest started job owns it.
-  protected function ev_job shard_at(longint unsigned addr, const ref ev_job live[$],
-                                     output int unsigned shard);
-    int unsigned owners[$];
+  protected function bit busy(ev_job job);
+    return open_transfers.exists(job) && open_transfers[job] != 0;
+  endfunction
+
+  // The live job seen last, or null
+  protected function ev_job latest(const ref ev_job live[$]);
+    ev_job found;
+    foreach (live[j]) begin
+      if (seen(live[j]) && (found == null || dispatch_cycle[live[j]] > dispatch_cycle[found])) begin
+        found = live[j];
+      end
+    end
+    return found;
+  endfunction
+
+  // Live jobs that could be running now. A job with a transfer open has not
+  // ended, so it is the running one. Otherwise a job can run unless a job seen
+  // after it has started, or its dispatch would leave more than two jobs
+  // dispatched without a record in memory: every job seen, the job itself, and
+  // those ahead of them in their rings. Live jobs come queue by queue in ring
+  // order.
+  function void running_candidates(const ref ev_job live[$], ref ev_job candidates[$]);
+    ev_job last = latest(live);
+    int position[$];
+    int deepest[int];
+    int next_position[int];
+    int unsigned dispatched = 0;
+    candidates.delete();
+    foreach (live[j]) if (busy(live[j])) candidates.push_back(live[j]);
+    if (candidates.size() != 0) return;
+
+    foreach (live[j]) begin
+      int queue = live[j].queue;
+      if (!next_position.exists(queue)) next_position[queue] = 0;
+      position.push_back(next_position[queue]);
+      if (seen(live[j])) deepest[queue] = next_position[queue];
+      next_position[queue]++;
+    end
+    foreach (deepest[queue]) dispatched += deepest[queue] + 1;
+
+    foreach (live[j]) begin
+      int queue = live[j].queue;
+      int unsigned with_job = dispatched;
+      if (seen(live[j]) && live[j] != last) continue;
+      if (!deepest.exists(queue)) with_job += position[j] + 1;
+      else if (position[j] > deepest[queue]) with_job += position[j] - deepest[queue];
+      if (with_job <= 2) candidates.push_back(live[j]);
+    end
+  endfunction
+
+  protected function void charge(ev_axi_burst burst, ev_job owner);
+    transfer_owner[burst] = owner;
+    if (!open_transfers.exists(owner)) open_transfers[owner] = 0;
+    open_transfers[owner]++;
+    if (!seen(owner)) dispatch_cycle[owner] = burst.accept_cycle;
+  endfunction
+
+  protected static function bit contains(const ref ev_job list[$], input ev_job job);
+    foreach (list[i]) if (list[i] == job) return 1;
+    return 0;
+  endfunction
+
+  // Read burst taken: charged to the one job that could be running and may
+  // read every line of it
+  function void read_accepted(ev_axi_burst burst, const ref ev_job live[$]);
+    ev_job candidates[$];
     ev_job owner;
-    shard = 0;
-    if (!line_owners.exists(addr >> 6)) return null;
-    owners = line_owners[addr>>6];
-    foreach (owners[k]) begin
-      ev_job job = jobs[owners[k]/65536];
-      int unsigned index = owners[k] % 65536;
-      if (addr < job.shard_addr[index] || addr >= job.shard_addr[index] + job.shard_bytes) continue;
-      foreach (live[j]) begin
-        if (live[j] == job && started_later(job, owner)) begin
-          owner = job;
-          shard = index;
-        end
+    int unsigned owners = 0;
+    longint unsigned first = burst.ax.addr >> 6;
+    running_candidates(live, candidates);
+    foreach (candidates[c]) begin
+      bit reads_all = candidates[c].prediction != null;
+      for (longint unsigned line = first; reads_all && line <= first + burst.ax.len; line++) begin
+        reads_all = candidates[c].prediction.read_lines.exists(line);
+      end
+      if (reads_all) begin
+        owner = candidates[c];
+        owners++;
       end
     end
-    return owner;
+    if (owners == 1) charge(burst, owner);
   endfunction
 
-  // The running job: the live job whose reads began last
-  protected static function ev_job running_job(const ref ev_job live[$]);
-    ev_job running;
-    foreach (live[j]) if (has_read(live[j]) && started_later(live[j], running)) running = live[j];
-    return running;
-  endfunction
-
-  protected function int slot_of(ev_job job);
-    foreach (jobs[i]) if (jobs[i] == job) return i;
-    return -1;
-  endfunction
-
-  // Whether two jobs read a common line. A job whose inputs alias another's is
-  // marked started by the other's reads, so its start says nothing.
-  protected bit inputs_shared[longint unsigned];
-
-  protected function bit share_inputs(ev_job first, ev_job second);
-    longint unsigned key = (longint'(slot_of(first)) << 32) | longint'(slot_of(second));
-    bit shared = 0;
-    if (first.prediction == null || second.prediction == null) return 0;
-    if (!inputs_shared.exists(key)) begin
-      foreach (second.prediction.read_lines[line]) begin
-        if (first.prediction.read_lines.exists(line)) begin
-          shared = 1;
-          break;
-        end
+  // Live jobs whose output shard or status array holds the byte
+  protected function void holders(longint unsigned addr, const ref ev_job live[$],
+                                  ref ev_job found[$], ref int unsigned shard[$]);
+    found.delete();
+    shard.delete();
+    if (line_owners.exists(addr >> 6)) begin
+      foreach (line_owners[addr>>6][k]) begin
+        ev_job job = jobs[line_owners[addr>>6][k]/65536];
+        int unsigned index = line_owners[addr>>6][k] % 65536;
+        if (addr < job.shard_addr[index] || addr >= job.shard_addr[index] + job.shard_bytes)
+          continue;
+        if (!contains(live, job)) continue;
+        found.push_back(job);
+        shard.push_back(index);
       end
-      inputs_shared[key] = shared;
     end
-    return inputs_shared[key];
+    foreach (live[j]) begin
+      if (live[j].status_enabled() && addr >= live[j].status_addr &&
+          addr < live[j].status_addr + live[j].n) begin
+        found.push_back(live[j]);
+        shard.push_back(StatusArray);
+      end
+    end
   endfunction
 
-  // A write into a job other than the running one: one that has not started is
-  // queued behind it, one that started earlier has ended
-  protected function void check_running(ev_axi_burst burst, int unsigned length, ev_job owner,
-                                        string where, const ref ev_job live[$]);
-    ev_job running = running_job(live);
-    if (!has_read(owner)) begin
+  // Write burst taken: which jobs could run now, and the burst charged to the
+  // one of them whose buffer holds its address
+  function void write_accepted(ev_axi_burst burst, const ref ev_job live[$]);
+    ev_job candidates[$];
+    ev_job found[$];
+    int unsigned shard[$];
+    ev_job owner;
+    int unsigned owners = 0;
+    running_candidates(live, candidates);
+    could_run[burst] = candidates;
+    holders(burst.ax.addr, live, found, shard);
+    foreach (found[i]) begin
+      if (contains(candidates, found[i]) && found[i] != owner) begin
+        owner = found[i];
+        owners++;
+      end
+    end
+    if (owners == 1) charge(burst, owner);
+  endfunction
+
+  function void transfer_done(ev_axi_burst burst);
+    if (!transfer_owner.exists(burst)) return;
+    open_transfers[transfer_owner[burst]]--;
+    transfer_owner.delete(burst);
+  endfunction
+
+  // A write into a job that could not run: one seen before the latest has
+  // ended, any other is queued behind the running one
+  protected function void report_not_running(ev_axi_burst burst, int unsigned length, ev_job owner,
+                                             string where, const ref ev_job live[$],
+                                             const ref ev_job candidates[$]);
+    ev_job last = latest(live);
+    ev_job running = last;
+    foreach (candidates[c]) if (busy(candidates[c])) running = candidates[c];
+    if (seen(owner) && last != null && last != owner) begin
+      violation($sformatf(
+                "write burst at 0x%0h (%0d beats) into %s after %s started",
+                burst.ax.addr,
+                length,
+                where,
+                last.describe()
+                ));
+    end else begin
       violation($sformatf(
                 "write burst at 0x%0h (%0d beats) into %s, a job queued behind %s",
                 burst.ax.addr,
                 length,
                 where,
                 (running == null) ? "no running job" : running.describe()
-                ));
-    end else if (running != owner && running.first_read_cycle > owner.first_read_cycle &&
-                 !share_inputs(
-            owner, running
-        )) begin
-      violation($sformatf(
-                "write burst at 0x%0h (%0d beats) into %s after %s started",
-                burst.ax.addr,
-                length,
-                where,
-                running.describe()
                 ));
     end
   endfunction
@@ -196,11 +301,22 @@ class ev_write_check;
     bit found = 0;
     ev_write_kind_e kind = WriteStray;
     ev_job owner;
+    ev_job candidates[$];
+    ev_job held[$];
+    int unsigned held_shard[$];
     int unsigned shard;
     int unsigned length = int'(burst.ax.len) + 1;
     longint unsigned outside = 0;
     longint unsigned outside_addr = 0;
+    bit can_run = 0;
     string where;
+
+    if (could_run.exists(burst)) begin
+      candidates = could_run[burst];
+      could_run.delete(burst);
+    end else begin
+      running_candidates(live, candidates);
+    end
 
     foreach (beats[b]) begin
       for (int unsigned lane = 0; lane < 64; lane++) begin
@@ -216,32 +332,32 @@ class ev_write_check;
       return;
     end
 
-    // Destination of the first strobed byte, and its bounds
+    // Destination of the first strobed byte, and its bounds. Of several
+    // buffers that hold it, one whose job could run is taken.
     if (first_addr >= cq_base && first_addr < cq_base + ev_pkg::CplBytes * cq_entries) begin
       kind  = WriteRecord;
       low   = cq_base + (first_addr - cq_base) / ev_pkg::CplBytes * ev_pkg::CplBytes;
       high  = low + ev_pkg::CplBytes;
       where = "its completion record";
     end else begin
-      owner = shard_at(first_addr, live, shard);
-      if (owner != null) begin
+      holders(first_addr, live, held, held_shard);
+      foreach (held[i]) begin
+        if (owner == null || (!can_run && contains(candidates, held[i]))) begin
+          owner   = held[i];
+          shard   = held_shard[i];
+          can_run = contains(candidates, held[i]);
+        end
+      end
+      if (owner != null && shard == StatusArray) begin
+        kind  = WriteStatus;
+        low   = owner.status_addr;
+        high  = low + owner.n;
+        where = $sformatf("the status array of %s", owner.describe());
+      end else if (owner != null) begin
         kind  = WriteShard;
         low   = owner.shard_addr[shard];
         high  = low + owner.shard_bytes;
         where = $sformatf("shard %0d of %s", shard, owner.describe());
-      end else begin
-        foreach (live[j]) begin
-          if (live[j].status_enabled() && first_addr >= live[j].status_addr &&
-              first_addr < live[j].status_addr + live[j].n && started_later(
-                  live[j], owner
-              )) begin
-            kind  = WriteStatus;
-            owner = live[j];
-            low   = live[j].status_addr;
-            high  = low + live[j].n;
-            where = $sformatf("the status array of %s", live[j].describe());
-          end
-        end
       end
     end
     if (!length_count.exists(int'(kind)) || !length_count[int'(kind)].exists(length)) begin
@@ -258,7 +374,9 @@ class ev_write_check;
       return;
     end
 
-    if (kind != WriteRecord) check_running(burst, length, owner, where, live);
+    if (kind != WriteRecord && !can_run) begin
+      report_not_running(burst, length, owner, where, live, candidates);
+    end
 
     foreach (beats[b]) begin
       for (int unsigned lane = 0; lane < 64; lane++) begin
@@ -294,17 +412,17 @@ class ev_write_check;
   endfunction
 
   // A made-up job for the self-check: n shards of 128 bytes from base, the
-  // listed ones written, reads at read_addr, started at a cycle (0: queued)
-  protected static function ev_job self_job(
-      string job_name, int unsigned n, longint unsigned base, int unsigned outputs[$],
-      longint unsigned read_addr, longint unsigned status_addr, longint unsigned start_cycle);
+  // listed ones written, reads at read_addr
+  static function ev_job self_job(string job_name, int queue, int unsigned n, longint unsigned base,
+                                  int unsigned outputs[$], longint unsigned read_addr,
+                                  longint unsigned status_addr);
     ev_job job = new(job_name);
+    job.queue = queue;
+    job.ring_index = 0;
     job.n = 16'(n);
     job.lg_t = 0;
     job.shard_bytes = 128;
     job.status_addr = status_addr;
-    job.first_read_cycle = start_cycle;
-    job.started = start_cycle != 0;
     job.shard_addr = new[n];
     foreach (job.shard_addr[i]) job.shard_addr[i] = base + 128 * i;
     job.prediction = new();
@@ -319,9 +437,9 @@ class ev_write_check;
   // record is still on its way. Returns the cases it missed.
   static function int unsigned self_check();
     ev_write_check check = new();
-    ev_job running = self_job("running", 4, 64'h1000, '{2, 3}, 64'h6000, 64'h3800, 10);
-    ev_job queued = self_job("queued", 4, 64'h2000, '{1, 2}, 64'h7000, 64'h3000, 0);
-    ev_job earlier = self_job("earlier", 2, 64'h4000, '{1}, 64'h5000, 64'h3400, 5);
+    ev_job running = self_job("running", 1, 4, 64'h1000, '{2, 3}, 64'h6000, 64'h3800);
+    ev_job queued = self_job("queued", 2, 4, 64'h2000, '{1, 2}, 64'h7000, 64'h3000);
+    ev_job earlier = self_job("earlier", 0, 2, 64'h4000, '{1}, 64'h5000, 64'h3400);
     ev_job live[$];
     int unsigned missed = 0;
     longint unsigned expected = 0;
@@ -345,6 +463,8 @@ class ev_write_check;
     check.add_job(earlier);
     check.add_job(running);
     check.add_job(queued);
+    check.dispatch_cycle[earlier] = 5;
+    check.dispatch_cycle[running] = 10;
     live = '{earlier, running, queued};
     foreach (case_addr[c]) begin
       ev_axi_burst burst = new();

@@ -7,6 +7,12 @@ TB_TIMEOUT = 900
 TB_TIMEOUT_recover_perf = 3600
 # VERIFY on random stripes runs about 2.5 million cycles
 TB_TIMEOUT_verify_random = 3600
+# REPAIR on random stripes takes about 600 s of CPU, close to the default limit when the
+# cores are shared
+TB_TIMEOUT_repair_random = 1800
+# The decode stop-state tests take 420 to 440 s of CPU
+TB_TIMEOUT_stop_states_recover = 1800
+TB_TIMEOUT_stop_states_repair = 1800
 # An elaboration $fatal (an illegal configuration) must stop the build despite -Wno-fatal.
 # Verilator's push-down of selects takes half the conversion time of the whole engine and
 # is left out.
@@ -35,7 +41,9 @@ TB_TESTS += recover_random recover_sizes recover_half_rate recover_invalid recov
 	verify_random verify_stop verify_past_t
 TB_TESTS += power_idle_gating power_quiesce power_wake power_deny power_flush power_race \
 	power_reset host_small_jobs host_write_out host_write_bursts
-TB_TESTS += decode_errors
+TB_TESTS += decode_errors zero_stripe unaligned_shards wrr_credit abort_all reset_loaded
+TB_TESTS += stop_states_encode stop_states_delta stop_states_verify stop_states_recover \
+	stop_states_repair stop_states_repair_solve stop_states_reset
 TB_TEST_RUNS = $(addprefix tb-test-,$(TB_TESTS))
 
 .PHONY: tb-selftest tb-test $(TB_TEST_RUNS)
@@ -60,18 +68,26 @@ tb-selftest: $(TB_DIR)/selftest/tb_selftest
 		echo "tb-selftest: FAIL (exit $$status)"; exit 1; fi
 
 # The engine with the whole testbench; without the top-level file list there
-# is nothing to test, which is a failure. tb-test-recover_perf simulates 6.1
-# million cycles, more than every other test together. With TB_PERF_THREADS above
-# one it runs on a build of its own, built beside the shared one, that spreads the
-# evaluation over that many threads.
-TB_PERF_TESTS = recover_perf
-TB_PERF_THREADS ?= 1
-TB_PERF_BIN = $(TB_DIR)/$(if $(filter 1,$(TB_PERF_THREADS)),top,perf)/tb_top
+# is nothing to test, which is a failure. Every test but recover_perf runs on the
+# one build in top, which also carries the coverage instrumentation.
 TB_TOP_SRC = -f $(TB_TOP_FILELIST) $(TB_MODEL_SRC) $(TB_IF_SRC) dv/tb/ev_tb_pkg.sv $(TB_SWEEP_PKG) \
 	dv/tb/tb_top.sv $(COV_POINTS) $(FORMAL_BIND)
-
 $(TB_DIR)/top/tb_top: TB_THREADS = 1
+
+# tb-test-recover_perf simulates 6.1 million cycles, more than every other test
+# together, and was the longest chain of make ci. It runs on a build of its own
+# without coverage instrumentation, built beside the shared one. Every line, branch
+# and cover point it reaches is reached by the other top-level tests, so the
+# coverage figures stay as they were. TB_PERF_THREADS spreads its evaluation over
+# threads. It stays at one, because on a machine whose cores are all busy the
+# threaded model spends more CPU time waiting than it saves.
+TB_PERF_TESTS = recover_perf
+TB_PERF_THREADS ?= 1
+TB_PERF_BIN = $(TB_DIR)/perf/tb_top
 $(TB_DIR)/perf/tb_top: TB_THREADS = $(TB_PERF_THREADS)
+$(TB_DIR)/perf/tb_top: COV_BUILD_FLAGS =
+$(addprefix tb-test-,$(TB_PERF_TESTS)): COV_RUN_FLAGS =
+
 # Verilator makes as many files as the first -j says, so the group count is given here
 $(TB_DIR)/top/tb_top $(TB_DIR)/perf/tb_top: SIM_GROUPS = --output-groups $(TB_BUILD_JOBS)
 $(TB_DIR)/top/tb_top $(TB_DIR)/perf/tb_top: $(TB_PKG_SRC) $(TB_IF_SRC) $(TB_SWEEP_PKG) dv/tb/tb_top.sv \
@@ -82,15 +98,16 @@ $(TB_DIR)/top/tb_top $(TB_DIR)/perf/tb_top: $(TB_PKG_SRC) $(TB_IF_SRC) $(TB_SWEE
 		--verilate-jobs $(TB_BUILD_JOBS) --top-module tb_top --Mdir $(@D)/obj -o $(abspath $@) \
 		$(TB_TOP_SRC) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-# Each test prints its own PASS line and its measured figures; a crash, a
-# time-out or a missing line fails. A test named in the known-failures list
-# (name, then the reason) still runs and prints its failure without failing
-# the target, and fails it if it passes, so that the list stays true.
+# Run of one test on binary $(1). Each test prints its own PASS line and its
+# measured figures; a crash, a time-out or a missing line fails. A test named in
+# the known-failures list (name, then the reason) still runs and prints its
+# failure without failing the target, and fails it if it passes, so that the
+# list stays true.
 TB_KNOWN_FAILURES = dv/tb/known_failures.txt
 
 define tb_run
 	@log=$(TB_DIR)/$*.log; \
-	timeout $(or $(TB_TIMEOUT_$*),$(TB_TIMEOUT)) $< $(SIM_RUN_FLAGS) +test=$* > $$log 2>&1; status=$$?; \
+	timeout $(or $(TB_TIMEOUT_$*),$(TB_TIMEOUT)) $(1) $(SIM_RUN_FLAGS) +test=$* > $$log 2>&1; status=$$?; \
 	grep -E '^(PASS|FAIL|MEASURE)|%Error|%Fatal' $$log | head -20; \
 	grep -E '^ERROR' $$log | head -10; \
 	known=$$(grep -E '^$*( |$$)' $(TB_KNOWN_FAILURES)); \
@@ -105,10 +122,13 @@ endef
 
 $(filter-out $(addprefix tb-test-,$(TB_PERF_TESTS)),$(TB_TEST_RUNS)): tb-test-%: $(TB_DIR)/top/tb_top \
 		$(TB_KNOWN_FAILURES)
-	$(tb_run)
+	$(call tb_run,$<)
 
-$(addprefix tb-test-,$(TB_PERF_TESTS)): tb-test-%: $(TB_PERF_BIN) $(TB_KNOWN_FAILURES)
-	$(tb_run)
+# The perf build and its run are one recipe, so that the run starts as soon as the build
+# is done and not when make next comes round to it
+$(addprefix tb-test-,$(TB_PERF_TESTS)): tb-test-%: $(TB_KNOWN_FAILURES)
+	@$(MAKE) --no-print-directory $(TB_PERF_BIN)
+	$(call tb_run,$(TB_PERF_BIN))
 
 # Configuration sweep. tb_top is rebuilt for each point of m, lanes and largest
 # lg N (named m16-l32-g9 and so on) and runs every job type on stripes sized to
@@ -154,6 +174,19 @@ $(SWEEP_DIR)/%/tb_top: $(TB_PKG_SRC) $(TB_IF_SRC) $(TB_SWEEP_PKG) dv/tb/tb_top.s
 		> $(@D)/build.log 2>&1; then \
 		rm -f $@; echo "sweep $*: build failed (log $(@D)/build.log)"; \
 	fi
+
+# make sweep builds the points in order, each after the one two places before it, so
+# that at -j2 the runs of a point start as soon as it is built. Make would otherwise start
+# every build before the first run, and a sweep stopped part way would have run nothing.
+# Its coverage is not collected, because only make coverage reports it.
+ifneq ($(filter sweep,$(MAKECMDGOALS)),)
+sweep_pairs = $(filter-out :%,$(join $(wordlist 3,$(words $(SWEEP_POINTS)),$(SWEEP_POINTS)),\
+	$(addprefix :,$(addsuffix :,$(SWEEP_POINTS)))))
+$(foreach pair,$(sweep_pairs),$(eval $(SWEEP_DIR)/$(word 1,$(subst :, ,$(pair)))/tb_top: \
+	| $(SWEEP_DIR)/$(word 2,$(subst :, ,$(pair)))/tb_top))
+$(SWEEP_DIR)/%/tb_top: COV_BUILD_FLAGS =
+$(SWEEP_RUNS): COV_RUN_FLAGS =
+endif
 
 # Run recipe of one point and test: $(1) point, $(2) test
 define sweep_run

@@ -82,6 +82,67 @@ module tb_selftest;
     mem.expected_faults = 0;
   endtask
 
+  // A planted write fault must be flagged by the write check once, with its
+  // own message, and legal traffic not at all
+  task automatic expect_write_flagged(ev_write_probe probe, string what, string message);
+    longint unsigned previous = probe.check.violations;
+    int unsigned planted = (message == "") ? 0 : 1;
+    probe.check.caught_faults.delete();
+    probe.check.expected_faults = planted;
+    wait_idle(what, 20_000);
+    if (probe.check.violations - previous != planted) begin
+      ev_tb_log::error("selftest", $sformatf(
+                       "%s: the write check flagged %0d faults, %0d planted",
+                       what,
+                       probe.check.violations - previous,
+                       planted
+                       ));
+    end else if (planted != 0 && !has_text(probe.check.caught_faults[0], message)) begin
+      ev_tb_log::error("selftest", $sformatf(
+                       "%s: the write check did not flag \"%s\"", what, message));
+    end
+    probe.check.expected_faults = 0;
+  endtask
+
+  // Write check on the memory's traffic. The running job and the job queued
+  // behind it both read one line. The running job's own line and its shard
+  // writes are legal, and a write into the queued job's shard while the running
+  // job still has a read open is not, though the shared read came first.
+  task automatic write_check_faults();
+    ev_write_probe probe = new(64'h5_0008_0000);
+    ev_job running = ev_write_check::self_job(
+        "running", 0, 4, 64'h5_0000_0000, '{2, 3}, 64'h5_0001_0000, 64'h5_0003_0000
+    );
+    ev_job queued = ev_write_check::self_job(
+        "queued", 1, 4, 64'h5_0000_1000, '{2, 3}, 64'h5_0001_1000, 64'h5_0003_1000
+    );
+    running.prediction.may_read(64'h5_0002_0000, 64);
+    queued.prediction.may_read(64'h5_0002_0000, 64);
+    probe.add(running);
+    probe.add(queued);
+    mem.listeners.push_back(probe);
+
+    manager.read(12, 64'h5_0002_0000, 1);
+    manager.read(13, 64'h5_0001_0000, 1);
+    wait_idle("job reads", 20_000);
+    manager.write(14, 64'h5_0000_0100, 2);
+    expect_write_flagged(probe, "running job's shard", "");
+
+    mem.read_latency_min = 200;
+    mem.read_latency_max = 200;
+    manager.read(15, 64'h5_0002_0000, 1);
+    manager.read(16, 64'h5_0001_0000, 1);
+    repeat (20) @(posedge clk);
+    manager.write(17, 64'h5_0000_1100, 1);
+    expect_write_flagged(probe, "queued job's shard", "a job queued behind running");
+    mem.read_latency_min = 2;
+    mem.read_latency_max = 20;
+
+    manager.write(18, 64'h5_0004_0000, 1);
+    expect_write_flagged(probe, "no buffer", "outside every live buffer");
+    void'(mem.listeners.pop_back());
+  endtask
+
   initial begin
     bit [31:0] value;
     logic [1:0] resp;
@@ -186,6 +247,7 @@ module tb_selftest;
       ev_tb_log::error("selftest",
                        "the write-burst check misses a planted fault on made-up bursts");
     end
+    write_check_faults();
 
     // Reset with traffic open clears the memory's transfers
     for (int i = 0; i < 20; i++) manager.read(i, 64'h1_0000_0000 + 4096 * i, 32);

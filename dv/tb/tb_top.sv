@@ -109,18 +109,29 @@ module tb_top;
       .qactive_o   (ctrl.qactive)
   );
 
-  // Read counters of the scratchpad and the parity buffer, the only internal
-  // signals that the testbench looks at
+  // Read counters of the scratchpad and the parity buffer, and the state
+  // registers of ev_seq's job control and runners, the only internal signals
+  // that the testbench looks at
 `ifdef EV_TB_NO_PROBES
   assign ctrl.probes_present = 1'b0;
   assign ctrl.spad_array_reads = '0;
   assign ctrl.spad_dma_reads = '0;
   assign ctrl.pbuf_reads = '0;
+  assign ctrl.job_state = 0;
+  assign ctrl.encode_state = 0;
+  assign ctrl.decode_state = 0;
+  assign ctrl.verify_state = 0;
+  assign ctrl.delta_state = 0;
 `else
   assign ctrl.probes_present = 1'b1;
   assign ctrl.spad_array_reads = u_dut.u_spad.count_arr_reads_o;
   assign ctrl.spad_dma_reads = u_dut.u_spad.count_dma_reads_o;
   assign ctrl.pbuf_reads = u_dut.u_seq.count_pbuf_reads_o;
+  assign ctrl.job_state = int'(u_dut.u_seq.u_job.state_q);
+  assign ctrl.encode_state = int'(u_dut.u_seq.u_engine.u_tile.state_q);
+  assign ctrl.decode_state = int'(u_dut.u_seq.u_engine.u_dec.u_tile.cmp_q);
+  assign ctrl.verify_state = int'(u_dut.u_seq.u_engine.u_verify.ver_q);
+  assign ctrl.delta_state = int'(u_dut.u_seq.u_engine.u_delta.run_q);
 `endif
 
   // Clock enables and unit activity, read from the nets that feed ev_pwr

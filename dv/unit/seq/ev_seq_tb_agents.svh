@@ -197,6 +197,7 @@ class ev_seq_tb_xform;
   int unsigned latency_max;
   bit timed;
   int unsigned write_latency;
+  bit reset_seen;
 
   function new(ev_seq_tb_env env);
     this.env = env;
@@ -211,6 +212,7 @@ class ev_seq_tb_xform;
   function void clear();
     inflight.delete();
     due.delete();
+    reset_seen = 1;
   endfunction
 
   function void sample ();
@@ -312,8 +314,11 @@ class ev_seq_tb_xform;
     end
   endfunction
 
+  // Ready only while idle, as ev_xform: never in the cycle of pass_done_valid, nor in
+  // the first cycle after reset
   function void drive();
-    pass_ready = ($urandom_range(99) < ready_percent);
+    pass_ready = !reset_seen && inflight.size() == 0 && ($urandom_range(99) < ready_percent);
+    reset_seen = 0;
     pass_done_valid = (due.size() != 0) && (due[0] <= env.cycle);
     pass_done = '0;
     if (inflight.size() != 0) pass_done.tag = inflight[0].tag;

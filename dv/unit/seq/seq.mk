@@ -29,20 +29,19 @@ lint-seq: $(SEQ_F) $(SEQ_RTL)
 
 test-seq: $(SEQ_RUNS)
 
-# The ev_seq_route checker is bound only at the top level: this testbench's stand-in for
-# ev_xform takes a new pass in the cycle that its previous pass ends, which the checker's
-# rule for the neighbours (one pass at a time in ev_xform) does not allow
-$(SEQ_DIR)/default/ev_seq_tb: $(SEQ_F) $(SEQ_RTL) $(SEQ_TB_SRC) $(SEQ_MODEL_SRC)
+# The ev_seq_route checker is bound here as in tb_top
+$(SEQ_DIR)/default/ev_seq_tb: $(SEQ_F) $(SEQ_RTL) $(SEQ_TB_SRC) $(SEQ_MODEL_SRC) $(FORMAL_BIND_ROUTE)
 	@mkdir -p $(SEQ_DIR)/default
 	$(VERILATOR_SIM) --top-module ev_seq_tb -Idv/model -Idv/unit/seq --Mdir $(SEQ_DIR)/default/obj \
 		-o $(abspath $@) -f $(SEQ_F) dv/model/ev_model_pkg.sv dv/unit/seq/ev_seq_tb.sv \
+		$(FORMAL_BIND_ROUTE) \
 		> $(SEQ_DIR)/default/build.log 2>&1 || { tail -40 $(SEQ_DIR)/default/build.log; exit 1; }
 
-$(SEQ_DIR)/layout/ev_seq_tb: $(SEQ_F) $(SEQ_RTL) $(SEQ_TB_SRC) $(SEQ_MODEL_SRC)
+$(SEQ_DIR)/layout/ev_seq_tb: $(SEQ_F) $(SEQ_RTL) $(SEQ_TB_SRC) $(SEQ_MODEL_SRC) $(FORMAL_BIND_ROUTE)
 	@mkdir -p $(SEQ_DIR)/layout
 	$(VERILATOR_SIM) --top-module ev_seq_tb -Idv/model -Idv/unit/seq --Mdir $(SEQ_DIR)/layout/obj \
 		-DEV_SEQ_TB_LAYOUT -o $(abspath $@) -f $(SEQ_F) dv/model/ev_model_pkg.sv \
-		dv/unit/seq/ev_seq_tb.sv \
+		dv/unit/seq/ev_seq_tb.sv $(FORMAL_BIND_ROUTE) \
 		> $(SEQ_DIR)/layout/build.log 2>&1 || { tail -40 $(SEQ_DIR)/layout/build.log; exit 1; }
 
 # Each run must print its own PASS line; a crash, a time-out or a missing line fails
