@@ -10,14 +10,18 @@ FORMAL_BIND = $(FORMAL_BIND_ROUTE) $(FORMAL_BIND_WDMA)
 
 .PHONY: formal formal-bank-map
 
-# One SymbiYosys task: sby file, task, work folder and wall-clock limit in seconds. It must
-# end in PASS within the limit; a failure, an unknown result or a time-out fails the target.
+# One SymbiYosys task: sby file, task, work folder and limit in seconds. It must end in
+# PASS; a failure, an unknown result or a time-out fails the target. The limit is CPU
+# time per process (ulimit -t), so that a shared machine does not turn a slow run into a
+# failure, and the wall clock is cut at FORMAL_WALL_FACTOR times the limit.
+FORMAL_WALL_FACTOR ?= 3
 define formal_task
 	@mkdir -p $(3)
 	@log=$(3)/$(2).log; \
-	timeout $(4) $(SBY) -f -d $(3)/$(2) $(1) $(2) > $$log 2>&1; \
+	( ulimit -t $(4); timeout $$(( $(FORMAL_WALL_FACTOR) * $(4) )) $(SBY) -f -d $(3)/$(2) $(1) $(2) ) > $$log 2>&1; \
 	if grep -q 'DONE (PASS, rc=0)' $$log; then \
-		echo "$(notdir $(3)) $(2): PASS in $$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$$/\1/p' $$log | head -1) s"; \
+		echo "$(notdir $(3)) $(2): PASS in $$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$$/\1/p' $$log | head -1) s" \
+			"($$(sed -n 's/.*Elapsed process time.*(\([0-9]*\))$$/\1/p' $$log | head -1) s process)"; \
 	else \
 		grep -E 'summary|DONE|ERROR|Error' $$log | tail -20; \
 		echo "$(notdir $(3)) $(2): FAIL (limit $(4) s, log $$log)"; exit 1; \
@@ -29,21 +33,21 @@ formal:
 	@$(MAKE) --no-print-directory $(FORMAL_TARGETS)
 	@echo "make formal: $(words $(FORMAL_TARGETS)) proof groups passed"
 
-# The proofs that CI runs: every task that closed in a few minutes on a loaded machine.
-# The ring tasks that took longer (record_owner, dispatch_entry, abort_forward,
-# fetch_single, abort_held, ack_clean, ack_expected, fetch_stable, dispatch_enabled,
-# fetch_enabled), the ring BMC tasks and the ev_wdma cover stay in make formal only,
-# because each can run into its 900 s limit while the tests share the cores.
-# abort_owner closed in 60 s once and ran past 900 s in a make ci, so it stays out too.
-FORMAL_CI_RING = record_order record_single dispatch_single dispatch_slot record_slot \
-	record_due end_taken job_stable cpl_stable
-FORMAL_CI_TARGETS = formal-bank-map formal-route formal-wdma-bmc \
-	$(addprefix formal-ring-pdr_q2_r2_,$(FORMAL_CI_RING)) formal-ring-cover_q2_r4
+# The proofs that CI runs: every task of make formal, each its own make target, so that
+# make -j runs them side by side, and -k so that every task reports. The long tasks are
+# named first so that they start first and the short ones fill in around them.
+FORMAL_CI_JOBS ?= 8
+FORMAL_CI_FIRST = formal-ring-bmc_q3_r2 formal-ring-bmc_q2_r4 \
+	formal-ring-pdr_q2_r2_dispatch_enabled formal-ring-pdr_q2_r2_dispatch_entry \
+	formal-ring-pdr_q2_r2_abort_forward formal-wdma-bmc formal-ring-bmc_q2_r2 \
+	formal-ring-pdr_q2_r2_dispatch_slot formal-ring-pdr_q2_r2_record_owner formal-wdma-data
 
 .PHONY: formal-ci
 formal-ci:
-	@$(MAKE) --no-print-directory $(FORMAL_CI_TARGETS)
-	@echo "make formal-ci: $(words $(FORMAL_CI_TARGETS)) proof targets passed"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_CI_JOBS) $(FORMAL_CI_FIRST) $(FORMAL_TARGETS) || exit 1; \
+	echo "make formal-ci: every task of make formal passed in $$(( $$(date +%s) - start )) s" \
+		"with $(FORMAL_CI_JOBS) jobs, load $$(cut -d' ' -f1-3 /proc/loadavg)"
 
 # Bank map: all tasks must report PASS, an error or unknown result fails the target
 formal-bank-map:

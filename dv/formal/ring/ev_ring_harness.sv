@@ -849,6 +849,38 @@ module ev_ring_harness
       !cq_cons_inflight_q;
   assign overlap_o = job_start && rec_valid_q;
 
+  // Lemmas on ev_csr's own state, which the unbounded proofs keep beside their property.
+  // They read ev_csr's internal nets, so they follow its names.
+  logic [1:0] formal_job_state;
+  logic [QueueWidth-1:0] formal_active;
+  queue_set_t formal_aborting;
+  logic formal_run_owner;
+  logic formal_offer_owner;
+  logic formal_run_abort;
+  assign formal_job_state = u_csr.u_sched.job_state_q;
+  assign formal_active = u_csr.u_sched.active_q;
+  queue_set_t formal_entry_known;
+  queue_set_t formal_enable_known;
+  for (genvar queue = 0; queue < NumActive; queue++) begin : g_formal_queue
+    logic entry_valid;
+    assign formal_aborting[queue] = u_csr.g_queue[queue].u_queue.aborting_q;
+    assign entry_valid = u_csr.g_queue[queue].u_queue.entry_valid_q;
+    assign formal_enable_known[queue] = !u_csr.g_queue[queue].u_queue.enable_q ||
+        !surely_off_q[queue];
+    assign formal_entry_known[queue] = !entry_valid || u_csr.entry_error[queue] ||
+        (buf_state_q[queue] != BufEmpty && !buf_error_q[queue] &&
+         buf_tag_q[queue] == u_csr.entry[queue].tag &&
+         buf_ring_q[queue] == ring_index_t'(u_csr.head[queue]));
+  end
+  assign formal_run_owner = formal_job_state != 2'd2 ||
+      (out_valid_q && out_queue_q == formal_active && out_phase_q == OutRun);
+  assign formal_offer_owner = formal_job_state != 2'd1 || !job_valid_prev_q ||
+      (out_valid_q && out_queue_q == formal_active && out_phase_q == OutOffer);
+  assign formal_run_abort = !(formal_job_state == 2'd2 ||
+                               (formal_job_state == 2'd1 && job_valid_prev_q)) ||
+      32'(formal_active) >= NumActive || !formal_aborting[formal_active[ActiveWidth-1:0]] ||
+      out_abort_seen_q;
+
   // Assertions stay out of the formatter's reach so that one check reads as one line
   // verilog_format: off
 `ifdef FORMAL
@@ -895,38 +927,6 @@ module ev_ring_harness
       end
     end
   end
-
-  // Lemmas on ev_csr's own state, which the unbounded proofs of abort_owner and
-  // dispatch_entry keep beside their property
-  logic [1:0] formal_job_state;
-  logic [QueueWidth-1:0] formal_active;
-  queue_set_t formal_aborting;
-  logic formal_run_owner;
-  logic formal_offer_owner;
-  logic formal_run_abort;
-  assign formal_job_state = u_csr.u_sched.job_state_q;
-  assign formal_active = u_csr.u_sched.active_q;
-  queue_set_t formal_entry_known;
-  queue_set_t formal_enable_known;
-  for (genvar queue = 0; queue < NumActive; queue++) begin : g_formal_queue
-    logic entry_valid;
-    assign formal_aborting[queue] = u_csr.g_queue[queue].u_queue.aborting_q;
-    assign entry_valid = u_csr.g_queue[queue].u_queue.entry_valid_q;
-    assign formal_enable_known[queue] = !u_csr.g_queue[queue].u_queue.enable_q ||
-        !surely_off_q[queue];
-    assign formal_entry_known[queue] = !entry_valid || u_csr.entry_error[queue] ||
-        (buf_state_q[queue] != BufEmpty && !buf_error_q[queue] &&
-         buf_tag_q[queue] == u_csr.entry[queue].tag &&
-         buf_ring_q[queue] == ring_index_t'(u_csr.head[queue]));
-  end
-  assign formal_run_owner = formal_job_state != 2'd2 ||
-      (out_valid_q && out_queue_q == formal_active && out_phase_q == OutRun);
-  assign formal_offer_owner = formal_job_state != 2'd1 || !job_valid_prev_q ||
-      (out_valid_q && out_queue_q == formal_active && out_phase_q == OutOffer);
-  assign formal_run_abort = !(formal_job_state == 2'd2 ||
-                               (formal_job_state == 2'd1 && job_valid_prev_q)) ||
-      32'(formal_active) >= NumActive || !formal_aborting[formal_active[ActiveWidth-1:0]] ||
-      out_abort_seen_q;
 
   // Yosys takes immediate assertions, so the bounded ones count stall cycles
   queue_set_t fetch_on_time;
@@ -1049,6 +1049,14 @@ module ev_ring_harness
   job_stable : assert property (job_valid && !job_ready |=> job_valid && $stable(job));
   cpl_stable : assert property (cpl_req_valid && !cpl_req_ready |=>
       cpl_req_valid && $stable(cpl_req));
+
+  // Lemmas
+  lemma_abort_known : assert property (&(~formal_aborting | aborting_q));
+  lemma_abort_run_owner : assert property (formal_run_owner);
+  lemma_abort_offer_owner : assert property (formal_offer_owner);
+  lemma_abort_run : assert property (formal_run_abort);
+  lemma_entry_known : assert property (&formal_entry_known);
+  lemma_enable_known : assert property (&formal_enable_known);
 `endif
   // verilog_format: on
 

@@ -21,8 +21,14 @@ RING_BMC_TASKS = bmc_q2_r2 bmc_q3_r2 bmc_q2_r4
 RING_COVER_TASKS = cover_q2_r2 cover_q2_r4
 RING_TASKS = $(RING_PDR_TASKS) $(RING_BMC_TASKS) $(RING_COVER_TASKS)
 RING_TASK_RUNS = $(addprefix formal-ring-,$(RING_TASKS) quick_q2_r2 quick_q2_r2_reset1)
-# Wall-clock limit of each task; pdr tasks also stop at 900 s inside SymbiYosys
-RING_TASK_TIMEOUT = 900
+# CPU-time limit of each task, as in formal_task
+# Process time grows with the load: record_order took 180 s on one loaded run and 833 s
+# inside a make ci on eight cores, so the limit leaves room for that
+RING_TASK_TIMEOUT = 1800
+# The two deepest BMC tasks spend most of their time in their last steps: bmc_q2_r4 waited
+# over a minute on its solver at step 38 of 40, so they get twice the limit again
+RING_TASK_TIMEOUT_bmc_q2_r2 = 3600
+RING_TASK_TIMEOUT_bmc_q2_r4 = 3600
 
 # Simulation builds: name, then active queues, lg ring size and lg completion ring size
 RING_SIMS = q2_r2_c2 q3_r4_c4 q3_r4_c2
@@ -45,14 +51,7 @@ formal-ring-quick: formal-ring-quick_q2_r2 formal-ring-quick_q2_r2_reset1
 
 # Each task must end in PASS; a failed, unknown or timed-out task fails its target
 $(RING_TASK_RUNS): formal-ring-%: $(RING_SBY) $(RING_HARNESS) $(RING_CSR_RTL)
-	@mkdir -p $(RING_DIR)
-	@log=$(RING_DIR)/$*.log; \
-	timeout $(RING_TASK_TIMEOUT) $(SBY) -f -d $(RING_DIR)/$* $(RING_SBY) $* > $$log 2>&1; \
-	if grep -q 'DONE (PASS, rc=0)' $$log; then \
-		echo "formal-ring $*: PASS in $$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$$/\1/p' $$log | head -1) s"; \
-	else \
-		grep -E 'summary|DONE|ERROR|Error' $$log | tail -20; echo "formal-ring $*: FAIL"; exit 1; \
-	fi
+	$(call formal_task,$(RING_SBY),$*,$(RING_DIR),$(or $(RING_TASK_TIMEOUT_$*),$(RING_TASK_TIMEOUT)))
 
 ring-sva: $(RING_SIM_RUNS)
 

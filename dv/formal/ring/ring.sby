@@ -4,12 +4,13 @@
 # property to the stated depth, cover_* tasks show that the scenarios are reached
 # within it (cover_q2_r4 only that a job is dispatched beside a record, which needs a
 # completion ring of four slots), and quick_q2_r2 and quick_q2_r2_reset1 (reset held for
-# one cycle only) are the short runs that make test includes. The abort_owner and
-# dispatch_entry tasks keep lemma_* assertions on ev_csr's own state beside their
-# property, because pdr does not close either property alone, and dispatch_enabled and
-# fetch_enabled keep lemma_enable_known. bmc_q2_r2_abort_owner and
-# bmc_q2_r2_dispatch_entry check the two properties alone to depth 46, where cover_q2_r2
-# reaches its last cover; they are not in make formal.
+# one cycle only) are the short runs that make test includes. Some tasks keep lemma_*
+# assertions on ev_csr's own state beside their property, because pdr did not close the
+# property alone within the task limit: abort_owner the abort lemmas, dispatch_entry the
+# abort and entry lemmas, and record_owner, dispatch_enabled, fetch_enabled and
+# abort_forward all of them. bmc_q2_r2_abort_owner and bmc_q2_r2_dispatch_entry check
+# the two properties alone to depth 46, where cover_q2_r2 reaches its last cover; they
+# are not in make formal.
 [tasks]
 pdr_q2_r2_record_order q2 r2 pdr record_order
 pdr_q2_r2_record_single q2 r2 pdr record_single
@@ -83,7 +84,6 @@ quick_q2_r2_reset1 q2 r2 bmc reset1
 
 [options]
 pdr: mode prove
-pdr: timeout 900
 bmc: mode bmc
 cover: mode cover
 cover: vcd off
@@ -117,17 +117,17 @@ record_order: chformal -assert -remove t:$check c:record_order %d
 record_single: chformal -assert -remove t:$check c:record_single %d
 dispatch_entry: chformal -assert -remove t:$check c:dispatch_entry c:lemma_abort_* c:lemma_entry_* %u %u %d
 dispatch_single: chformal -assert -remove t:$check c:dispatch_single %d
-record_owner: chformal -assert -remove t:$check c:record_owner %d
+record_owner: chformal -assert -remove t:$check c:record_owner c:lemma_* %u %d
 record_due: chformal -assert -remove t:$check c:record_due %d
 end_taken: chformal -assert -remove t:$check c:end_taken %d
 fetch_single: chformal -assert -remove t:$check c:fetch_single %d
 dispatch_slot: chformal -assert -remove t:$check c:dispatch_slot %d
 record_slot: chformal -assert -remove t:$check c:record_slot %d
-dispatch_enabled: chformal -assert -remove t:$check c:dispatch_enabled c:lemma_enable_* %u %d
-fetch_enabled: chformal -assert -remove t:$check c:fetch_enabled c:lemma_enable_* %u %d
+dispatch_enabled: chformal -assert -remove t:$check c:dispatch_enabled c:lemma_* %u %d
+fetch_enabled: chformal -assert -remove t:$check c:fetch_enabled c:lemma_* %u %d
 ack_clean: chformal -assert -remove t:$check c:ack_clean %d
 ack_expected: chformal -assert -remove t:$check c:ack_expected %d
-abort_forward: chformal -assert -remove t:$check c:abort_forward %d
+abort_forward: chformal -assert -remove t:$check c:abort_forward c:lemma_* %u %d
 abort_owner: chformal -assert -remove t:$check c:abort_owner c:lemma_abort_* %u %d
 abort_held: chformal -assert -remove t:$check c:abort_held %d
 fetch_stable: chformal -assert -remove t:$check c:fetch_stable %d
