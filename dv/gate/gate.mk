@@ -15,19 +15,18 @@ GATE_DEFINES_layout = -DEV_GATE_LAYOUT -DEV_SWEEP_M=16 -DEV_SWEEP_LANES=4 -DEV_S
 GATE_NETLIST ?= $(GATE_NETLIST_$(GATE_BUILD))
 
 # Cell functions come from the libraries the netlist was mapped to, and the clock gate
-# and the macros from the project's own models. The netlist is read as it is, with its
-# top renamed to ev_top_gate, which the stand-in for ev_top instantiates.
+# and the macros from the project's own models. The netlist is flattened with its top
+# renamed to ev_top_gate, which the stand-in for ev_top instantiates.
 GATE_LIBS = $(addprefix $(SYN_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
 	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
 	SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib)
 GATE_MODELS = $(abspath $(shell sed -e 's#//.*##' rtl/common/asap7/ev_asap7_sim.f))
-GATE_CELLS = $(GATE_DIR)/ev_gate_cells.v
-GATE_RENAMED = $(GATE_DIR)/ev_top_gate.v
+GATE_FLAT = $(GATE_DIR)/ev_top_gate.v
 
 # The testbench probes no internal net of the netlist
 GATE_TB_FLAGS = --timescale 1ns/1ps -Idv/tb -Idv/model -Werror-USERFATAL -fno-dfg-push-down-sels \
 	-DEV_TB_NO_PROBES $(GATE_DEFINES_$(GATE_BUILD))
-GATE_TB_SRC = rtl/pkg/ev_pkg.sv $(GATE_MODELS) $(GATE_CELLS) $(GATE_RENAMED) dv/gate/ev_top_gate_wrap.sv \
+GATE_TB_SRC = rtl/pkg/ev_pkg.sv $(GATE_MODELS) $(GATE_FLAT) dv/gate/ev_top_gate_wrap.sv \
 	$(TB_MODEL_SRC) $(TB_IF_SRC) dv/tb/ev_tb_pkg.sv $(TB_SWEEP_PKG) dv/tb/tb_top.sv
 GATE_BUILD_JOBS ?= 3
 
@@ -47,6 +46,8 @@ gate-tools:
 		{ echo "gate: FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
 
 # Synthesis of the layout build alone, for a netlist when the full-size one is too large
+SYN_LAYOUT_ARGS = WORK_HOME=$(SYN_BUILD)/layout
+
 synth-layout: syn-tools
 	$(ORFS_MAKE) $(SYN_LAYOUT_ARGS) synth
 
@@ -54,24 +55,25 @@ $(GATE_NETLIST):
 	@echo "gate: no netlist at $@ (make synth, or make synth-layout for GATE_BUILD=layout)"
 	@exit 1
 
-$(GATE_CELLS): dv/gate/gate_cells.tcl | gate-tools
-	@mkdir -p $(GATE_DIR)
-	rm -f $@
-	EV_GATE_LIBS="$(GATE_LIBS)" EV_GATE_OUT=$@ \
-		nice -n 5 yosys -q -l $(GATE_DIR)/cells.log -c dv/gate/gate_cells.tcl >/dev/null \
-		|| { grep ERROR $(GATE_DIR)/cells.log; exit 1; }
-
 # The flow's netlist carries no initial value (it sets undefined bits to zero and
 # drops init attributes), and the check below keeps it that way
-$(GATE_RENAMED): $(GATE_NETLIST)
+$(GATE_FLAT): $(GATE_NETLIST) dv/gate/gate_netlist.tcl | gate-tools
 	@mkdir -p $(GATE_DIR)
 	rm -f $@
 	! grep -qE '^\s*initial\b' $<
-	sed -e 's/^module $(GATE_TOP_$(GATE_BUILD))(/module ev_top_gate(/' $< > $@.tmp
-	grep -q '^module ev_top_gate(' $@.tmp
-	mv $@.tmp $@
+	EV_GATE_LIBS="$(GATE_LIBS)" EV_GATE_MODELS="$(GATE_MODELS)" EV_GATE_NETLIST=$< \
+		EV_GATE_TOP=$(GATE_TOP_$(GATE_BUILD)) EV_GATE_OUT=$@ \
+		nice -n 5 yosys -q -l $(GATE_DIR)/netlist.log -c dv/gate/gate_netlist.tcl >/dev/null \
+		|| { rm -f $@; grep -E 'ERROR|Warning' $(GATE_DIR)/netlist.log | head -20; exit 1; }
+	grep -q '^module ev_top_gate(' $@
 
-$(GATE_DIR)/sim/tb_top: $(GATE_CELLS) $(GATE_RENAMED) dv/gate/ev_top_gate_wrap.sv $(TB_PKG_SRC) $(TB_IF_SRC) \
+# Grouped like the engine builds, since every generated file reads the whole design's
+# header. Coverage of a netlist means nothing, and its runs must not add to the figures
+# of make coverage, so the build and the runs go without it.
+$(GATE_DIR)/sim/tb_top: SIM_GROUPS = --output-groups $(GATE_BUILD_JOBS)
+$(GATE_DIR)/sim/tb_top: COV_BUILD_FLAGS =
+$(addprefix gate-test-,$(GATE_TESTS)): COV_RUN_FLAGS =
+$(GATE_DIR)/sim/tb_top: $(GATE_FLAT) dv/gate/ev_top_gate_wrap.sv $(TB_PKG_SRC) $(TB_IF_SRC) \
 		$(TB_SWEEP_PKG) dv/tb/tb_top.sv
 	@mkdir -p $(@D)
 	$(VERILATOR_SIM) $(GATE_TB_FLAGS) --build-jobs $(GATE_BUILD_JOBS) \
@@ -99,9 +101,9 @@ $(GATE_DIR)/ev_gate_controls.svh: rtl/pkg/ev_pkg.sv dv/gate/ev_gate_controls.sv
 	mv $@.tmp $@
 
 # Icarus keeps every net and flop at X until it is driven, unlike Verilator
-gate-reset: $(GATE_CELLS) $(GATE_RENAMED) $(GATE_DIR)/ev_gate_controls.svh dv/gate/tb_gate_reset.sv | gate-tools
+gate-reset: $(GATE_FLAT) $(GATE_DIR)/ev_gate_controls.svh dv/gate/tb_gate_reset.sv | gate-tools
 	iverilog -g2012 -o $(GATE_DIR)/tb_gate_reset -I$(GATE_DIR) -s tb_gate_reset \
-		dv/gate/tb_gate_reset.sv $(GATE_RENAMED) $(GATE_CELLS) $(GATE_MODELS) > $(GATE_DIR)/reset_build.log 2>&1 \
+		dv/gate/tb_gate_reset.sv $(GATE_FLAT) $(GATE_MODELS) > $(GATE_DIR)/reset_build.log 2>&1 \
 		|| { tail -20 $(GATE_DIR)/reset_build.log; exit 1; }
 	@log=$(GATE_DIR)/reset.log; \
 	timeout $(GATE_TIMEOUT) vvp -n $(GATE_DIR)/tb_gate_reset > $$log 2>&1; status=$$?; \
