@@ -45,9 +45,10 @@ lint: $(LINT_TARGETS)
 elab: $(ELAB_TARGETS)
 
 # Everything CI runs, in one make so that the short targets fill the cores beside the
-# long ones. The engine and sweep builds start first. Make starts a target whose
-# prerequisite was still building only after it has started every other job it can, so
-# the RECOVER target run still waits for the unit builds and lints to have started.
+# long ones. The threaded engine build of the RECOVER target run starts first, then the
+# shared engine build and the sweep builds. Make starts a target whose prerequisite was
+# still building only after it has started every other job it can, so the RECOVER run
+# still waits for the unit builds and lints to have started.
 ci: tb-test-recover_perf tb-test sweep-ci mutants lint test elab formal-ci coverage
 
 clean:

@@ -171,16 +171,15 @@ Results after synthesis
 
 Slack is in ps, area in um^2 and includes the macros. WC setup is the worst setup slack
 of any path at the slow corner, and BC hold the worst hold slack at the fast corner.
-Every figure comes from one run of the target in the first column on the RTL in the
-second. ``41faa79`` is the current RTL, ``6c7f056`` the committed RTL with ev_loc,
-ev_kes, ev_fix and ev_pwr, "before decode" the RTL before those four units were added,
-and "working tree, later" the uncommitted tree that followed ``6c7f056``, in which ev_fix
-no longer looks up the bad-row bitmap and ev_kes has its stop input and a split kappa
-table. The summary counts flops (every register of the netlist that is not a macro)
-since ``41faa79``, so older rows have none. ``synth-unit-xform`` and
-``synth-unit-wdma`` build their units with write-out runs of 32 beats, as ev_top does
-at the default build (``SYN_UNIT_PARAMS`` in ``syn/synth.mk``). The older rows had
-single beats. Later RTL changes will move every figure.
+Cells are counted after the pre-placement buffering, and flops are every register of the
+netlist that is not a macro. Every figure comes from one run of the target in the first
+column on the RTL in the second. ``ccd5c78`` is the current RTL, ``6c7f056``,
+``41faa79``, ``4fb3d85`` and ``3a2b597`` are earlier commits, and "before decode" is the
+RTL before ev_loc, ev_kes, ev_fix and ev_pwr were added. Flops were counted from
+``41faa79`` on.
+``synth-unit-xform`` and ``synth-unit-wdma`` build their units with write-out runs of
+32 beats, as ev_top does at the default build (``SYN_UNIT_PARAMS`` in
+``syn/synth.mk``). Later RTL changes will move every figure.
 
 .. list-table::
    :header-rows: 1
@@ -241,15 +240,6 @@ single beats. Later RTL changes will move every figure.
      - 1,288
      - 36
    * - ``synth-unit-wdma``
-     - ``41faa79``
-     - 60,060
-     - 8,358
-     - 0
-     - 7,921
-     - 185
-     - 723
-     - 36
-   * - ``synth-unit-wdma``
      - ``4fb3d85``
      - 64,999
      - 9,005
@@ -259,50 +249,41 @@ single beats. Later RTL changes will move every figure.
      - 749
      - 36
    * - ``synth-unit-csr``
-     - before decode
-     - 32,302
-     - not counted
+     - ``ccd5c78``
+     - 29,725
+     - 5,572
      - 0
-     - 4,652
+     - 4,439
      - 954
-     - 1,644
+     - 1,657
      - 31
    * - ``synth-unit-twid``
-     - before decode
+     - ``ccd5c78``
      - 4,816
-     - not counted
+     - 616
      - 0
      - 693
      - 1,441
      - 2,240
      - 47
    * - ``synth-unit-pwr``
-     - with ev_pwr, before ``6c7f056``
-     - 339
-     - not counted
+     - ``ccd5c78``
+     - 347
+     - 65
      - 0
      - 50
-     - 837
+     - 834
      - 2,466
-     - 37
+     - 31
    * - ``synth-unit-loc``
      - not finished
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-   * - ``synth-unit-fix``
-     - working tree, later
-     - 36,735
-     - not counted
-     - 0
-     - 4,663
-     - 931
-     - 1,848
-     - 47
+     -
+     -
+     -
+     -
+     -
+     -
+     -
    * - ``synth-unit-fix``
      - ``3a2b597``
      - 40,005
@@ -321,28 +302,57 @@ single beats. Later RTL changes will move every figure.
      - 970
      - 1,738
      - 8
-   * - ``synth-unit-kes``
-     - working tree, later
-     - 75,875
-     - not counted
-     - 64
-     - 20,912
-     - 915
-     - 1,723
-     - 8
 
-Only ev_xform, ev_wdma, ev_fix and ev_kes have figures on the current RTL (``41faa79``,
-``4fb3d85``, which adds the skid register of ev_wdma, and ``3a2b597``, which has ev_fix's
-Forney stage). The worst path of ev_fix is still the port-to-port request valid passed to
+The units on ``ccd5c78`` were synthesized one at a time, niced, beside the full-size run
+and other long jobs (a load average of 15 to 25 on eight cores). ev_xform, ev_wdma,
+ev_fix, ev_kes and ev_loc keep the rows of their last runs, because their RTL was being
+changed. ``synth-unit-rdma`` was stopped in ABC after 50 minutes, in which ABC had had
+eight minutes of CPU time, and ``synth-unit-spad`` and ``synth-unit-seq`` were not started
+in the time there was, so those three rows are still from older RTL. Every unit run on
+``ccd5c78`` meets 360 MHz at both corners. ev_twid gives
+exactly the figures of its run before the decode units, and ev_csr is a little smaller
+(29,725 cells against 32,302). Their worst paths:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 34 18
+
+   * - Unit
+     - Worst path, from
+     - To
+     - WC slack (ps)
+   * - ev_csr
+     - ``axil_req_i``
+     - ``axil_pending_o`` (combinational)
+     - 954
+   * - ev_csr, reg to reg
+     - ``u_sched.last_q``
+     - ``u_sched.job_o``
+     - 1,657
+   * - ev_twid
+     - ``twid_req_i``
+     - a flop of the twiddle pipeline
+     - 1,441
+   * - ev_twid, reg to reg
+     - ``u_twid.point_q``
+     - ``u_twid.twid_rsp_o``
+     - 2,240
+   * - ev_pwr
+     - ``unit_active_i``
+     - ``qactive_o`` (combinational)
+     - 834
+   * - ev_pwr, reg to reg
+     - ``linger_q``
+     - ``linger_q``
+     - 2,466
+
+In ev_fix on ``3a2b597`` the worst path is still the port-to-port request valid passed to
 ev_loc (``xf_req_valid_i`` to ``forney_req_valid_o``, 931 ps), and the Forney multiply,
 now fed from ``factor_q``, is not among the 20 worst register-to-register paths, whose
 worst has 1,812 ps. In ev_kes on ``3a2b597``, with ``cmd_ready_o`` and the buffer-port
-request registered, neither path is among the worst any more. The worst path is now
-``stop_i`` to ``pass_valid_o`` (970 ps, against 915 ps for ``stop_i`` to ``cmd_ready_o``
-before), which stays combinational so that no pass request rises once a stop is seen. The machine was shared by other
-long runs (a load average of 40 to 50 on eight cores, with no free memory), and the
-``synth-unit-xform`` run took 52 minutes to get through Yosys with 10 minutes of CPU
-time. The other units were not run again.
+request registered, the worst path is ``stop_i`` to ``pass_valid_o`` (970 ps), which
+stays combinational so that no pass request rises once a stop is seen. The BC hold of
+8 ps in ev_kes is the store's write data into a macro, with an ideal clock.
 
 The transposer of ev_xform has plenty of margin. Its write crossbar and the 8-to-1
 unskew after the banks are not among the 20 worst register-to-register paths, whose
@@ -377,25 +387,9 @@ synthesis, finished the fine passes and handed 635,387 generic gates to ABC 42 m
 after its start. It was stopped 63 minutes later, still in ABC, which had had only 19
 minutes of CPU time on the loaded machine.
 
-No path of ev_fix, ev_kes or ev_seq fails at 360 MHz after synthesis. The worst setup
-paths of ev_fix and ev_kes start at an input port. In ev_fix it is the combinational
-``xf_req_valid_i`` to ``forney_req_valid_o`` (968 ps of margin), and in ev_kes the store
-request from ``buf_req_bits_i`` to the bank write data register (1,235 ps). Their worst
-register-to-register paths are the pair compare of ev_fix (``candidate_q`` to
-``pair_q``, 1,809 ps) and the access hit of the ev_kes tracker (``pair_hit_q`` to
-``access_hit_q``, 1,845 ps). The BC hold of 8 ps in ev_kes is the store's write data
-into a macro, with an ideal clock. In the later working tree the worst path of ev_kes is
-combinational, from the new ``stop_i`` to ``cmd_ready_o`` (915 ps of margin against the
-1,111 ps left between the port budgets), so it has to be checked again with ev_seq on
-both sides once the units are timed together.
-
 ev_fix is large at the default build because it holds the whole scratchpad request for
-three stages and has a GF multiplier for every symbol of an access. Run again on
-``6c7f056`` it gave exactly the figures of its earlier run. In the later working tree,
-without its eight 4,096-to-1 bitmap lookups, it drops to 36,735 cells. The
-``synth-unit-kes`` run on ``6c7f056`` used a copy of the ev_kes file list with
-``ev_gf_mul`` and ``ev_bank_array`` added, since that list does not elaborate alone.
-Its 64 macros are the 4,096-symbol store.
+three stages and has a GF multiplier for every symbol of an access. The 64 macros of
+ev_kes are its 4,096-symbol store.
 
 ev_seq has grown more than three times with the decode programs. On ``6c7f056``,
 ``synth-unit-seq`` gives 124,780 cells after the pre-placement buffering (110,548 out of
@@ -481,12 +475,15 @@ have reached ABC in the time there was.
 Gate-level checks
 -----------------
 
-``make gate`` runs the synthesized netlist, outside CI. The netlist is read as the flow
-wrote it, with its top renamed, beside cell models that Yosys writes from the functions in
-the libraries (``read_liberty``) and the project's models of the macros and the clock gate
-(``rtl/common/asap7``). A stand-in for ``ev_top`` (``dv/gate/ev_top_gate_wrap.sv``) gives
-the netlist the parameters and struct ports of the RTL, so the top-level testbench builds
-against it unchanged, with the probes of internal nets left out.
+``make gate`` runs the synthesized netlist, outside CI. Yosys reads the netlist as the flow
+wrote it, replaces every standard cell by its function from the libraries
+(``read_liberty``), flattens the result and renames its top (``dv/gate/gate_netlist.tcl``).
+The macros and the clock gate stay instances of the project's models
+(``rtl/common/asap7``). Only unused wires and the aliases of the cell pins are removed
+after flattening, so X propagates as it does through the cells. A stand-in for
+``ev_top`` (``dv/gate/ev_top_gate_wrap.sv``) gives the netlist the parameters and struct
+ports of the RTL, so the top-level testbench builds against it unchanged, with the probes
+of internal nets left out. The Verilator build and its runs collect no coverage.
 
 .. list-table::
    :header-rows: 1
@@ -512,13 +509,42 @@ layout build's configuration (m = 16, 4 lanes, lg N up to 8), which both tests f
 missing netlist or tool fails the target.
 
 There is no full-size netlist yet (see Full-size synthesis by modules), so only the
-layout build has been checked. ``make synth-layout`` gave its netlist in 90 minutes on
-the loaded machine, and ``make gate-reset GATE_BUILD=layout`` passed on it: every
-control output was known in all 32 cycles after reset. The Icarus compile took about 25
-minutes and 3.9 GB. The Verilator build for the two tests was stopped after five minutes
-at 2.3 GB, because the machine had run out of memory, so neither test has run on a
-netlist. At RTL, built at the layout configuration, ``half_rate`` passes in 23,151 cycles
-and ``recover_random +jobs=2`` in 34,153 cycles.
+layout build has been checked. On ``ccd5c78``, ``make synth-layout`` gave its netlist in
+29 minutes on a machine loaded 15 to 20 on eight cores: 369,581 cells out of Yosys, of
+which 52,194 are flops, 144 ``fakeram_512x8`` and one ``fakeram_256x64``, and
+75,485 um^2 with the macros. The flat netlist takes Yosys about four minutes and 4.5 GB,
+and the Verilator build of the testbench on it 32 minutes. Both tests pass on it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 18 18 20
+
+   * - Target (``GATE_BUILD=layout``)
+     - Result
+     - Cycles
+     - Run time
+   * - ``gate-test-half_rate``
+     - PASS
+     - 23,233
+     - 20 s
+   * - ``gate-test-recover_random``
+     - PASS
+     - 34,736
+     - 25 s
+   * - ``gate-reset``
+     - not finished
+     - 
+     - 
+
+``gate-reset`` was stopped after 47 minutes in the Icarus compile (``ivl`` at 2.7 GB and
+44 minutes of CPU time), before the simulation started. The same compile of the netlist
+with every cell a module of its own took about 25 minutes before, so Icarus may do
+worse on the flat netlist, and the reset check may need the hierarchical one. The reset
+check has therefore not run on ``ccd5c78``.
+
+The cycle counts were not compared with an RTL run of the same commit. The figures
+of an RTL run at the layout configuration from before ``ccd5c78`` were 23,151 and
+34,153 cycles.
 
 Layout build
 ------------
@@ -839,10 +865,11 @@ Flop arrays
 The flow's memory check sees only inferred memories, so a packed array of flops passes
 it. We look for every register of 4,096 bits or more outside ``ev_ram_1p`` by
 elaborating the whole default build (``ev_top``) and the layout build
-(``ev_top_layout``) with Yosys (``read_slang`` with ``EV_ASAP7_MACROS`` defined and the
-macros as black boxes, then ``proc``) and adding up the flop bits of each register. The
-last scan was made on the RTL of ``41faa79`` with the ev_wdma skid register added. Three
-registers are found in the default build and none in the layout build:
+(``ev_top_layout``) with Yosys (``read_slang`` with ``EV_ASAP7_MACROS`` defined, the
+macros and the clock gate as black boxes and the hierarchy kept, then ``proc``) and
+adding up the flop bits of each register in each instance. The last scan was made on
+the RTL of ``ccd5c78``. It finds the same three registers in the default build as the
+scan before it on ``41faa79``, and none in the layout build:
 
 .. list-table::
    :header-rows: 1
@@ -860,9 +887,9 @@ registers are found in the default build and none in the layout build:
 
 The row bitmaps are read in parallel, so no RAM fits them, and in the layout build they
 are small. The next largest register of the default build is the ID context table of
-ev_rdma (2,240 bits). Arrays that Yosys keeps as memories are small as well, the
-largest being the read FIFO of ev_spad (5 x 512 bits) and the W FIFO of ev_wdma (4 x
-577 bits). The transposer's block store is in eight ``ev_ram_1p`` banks (256 Kib at the
+ev_rdma (2,240 bits, 1,664 in the layout build). Arrays that Yosys keeps as memories
+are small as well, the largest being the read FIFO of ev_spad (5 x 512 bits), the W FIFO
+of ev_wdma (4 x 577 bits) and the request stages of ev_fix (3 x 758 bits). The transposer's block store is in eight ``ev_ram_1p`` banks (256 Kib at the
 default build, 16 ``fakeram_256x64``, and 16 ``fakeram_512x8`` in the layout build).
 ev_loc, ev_kes and ev_fix have none of 4,096 bits or more.
 
@@ -913,9 +940,13 @@ The following changes cut the CPU time and shorten the chain:
   builds and of the Verilator lint of the whole engine. ``lint-top`` falls from 84 to 48
   CPU seconds with the same result, and the conversion of ``tb_top`` from 89 to 70 (the
   latter measured on the threaded build).
-* ``tb-test-recover_perf`` can run on a build of its own that spreads the evaluation over
-  threads (``TB_PERF_THREADS``). Its speed has not been measured, so the default is one
-  thread, which runs the test on the shared build.
+* ``tb-test-recover_perf`` runs on a build of its own in ``build/verif/perf``, without
+  coverage instrumentation. ``TB_PERF_THREADS`` spreads its evaluation over threads,
+  but stays at one (see below). The build and the run are one recipe, so the run starts
+  as soon as the build is done. Every other top-level test runs on the one instrumented
+  build in ``build/verif/top``, which also gives the coverage figures.
+* ``make sweep`` builds its points in order, each after the point two places before it,
+  so that at ``-j2`` the runs of a point follow its build. It collects no coverage.
 
 .. list-table::
    :header-rows: 1
@@ -945,14 +976,49 @@ threads beside it, took 36 minutes (12,838 CPU seconds, 6.2 cores busy on averag
 The engine build finished about ten minutes in, and ``tb-test-recover_perf`` then ran
 for about 17 minutes beside the other tests. The aim of ten minutes is missed.
 
-What remains is the RECOVER target run. At about 570 CPU seconds after a build of four to
-five minutes it alone takes about 14 minutes, and it must stay in the tests because it
-measures a target. A threaded build or a faster evaluation of the engine is the way to
-shorten it. Make also starts it late, because a target whose prerequisite is still
-building waits until make has started every other job it can, so the RECOVER run needs a
-start of its own as soon as the engine is built. The three sweep points build the whole
-engine three more times (over 700 CPU seconds), and the four mutant rows named with a
-top-level test rebuild it too.
+The engine builds of ``make ci`` are now these, and no two of them are the same model.
+``build/verif/top`` is instrumented and serves every top-level test and the coverage
+figures. ``build/verif/perf`` has no instrumentation and serves
+``tb-test-recover_perf`` alone. The instrumented run of that test reaches 2,271 coverage
+points, and every one of them is also reached by 40 of the other top-level tests, so
+leaving it out of the data changes no figure. The three ``sweep-ci`` points each build the engine at
+their own configuration, instrumented, because their m = 8 and lane counts add to the
+figures. Each of the four mutant rows named with a top-level test (31, 32, 36 and 37)
+builds its faulted copy, which converts the whole engine again and compiles only the
+grouped files that the fault changes.
+
+The figures below were measured on the shared machine, with three compile jobs, a cold
+compiler cache and a load of 12 to 34 on eight cores, so the wall times are long.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Step
+     - CPU seconds
+     - Wall seconds
+   * - Engine build, instrumented, one thread
+     - 972
+     - 1,450
+   * - Engine build, no instrumentation, four threads
+     - 771
+     - 1,066
+   * - ``recover_perf``, instrumented, one thread
+     - 1,738
+     - 5,933
+   * - ``recover_perf``, no instrumentation, four threads
+     - over 2,000 (stopped unfinished)
+     - over 4,300
+
+The threaded run could not be timed fairly here, because its four threads waited on
+each other for most of the run. On a machine whose cores are all busy, as in ``make
+ci``, the threads cost CPU time that the other jobs need, so ``TB_PERF_THREADS`` stays
+at one. The RECOVER run then takes about 570 CPU seconds after a build of some four
+minutes on eight cores, and the chain it starts is no longer the longest. That is now
+the instrumented engine build followed by its longest runs, ``tb-test-verify_random``
+(about 2.5 million cycles) and ``tb-test-repair_random`` (587 CPU seconds instrumented).
+Whether ``make ci`` meets its half hour then depends on its total CPU time more than on
+any one chain.
 
 What has not been run
 ---------------------
@@ -963,10 +1029,12 @@ What has not been run
   SDC's port budgets, not figures from a placed neighbour.
 * The sizes of ``xform_transpose``, ``loc_scale_table`` and ``loc_deriv`` are not
   known, and those of ``kes`` and ``kes_lambda`` are estimates (see Part sizes).
-* ``synth-unit-loc`` has no figures (see Synthesis of ev_loc).
+* ``synth-unit-loc`` has no figures (see Synthesis of ev_loc), and ``synth-unit-spad``,
+  ``synth-unit-seq`` and ``synth-unit-rdma`` none on ``ccd5c78``.
 * ``make synth`` has no figures on ``6c7f056`` or on the current RTL (see Results after
   synthesis).
-* Of ``make gate`` only the reset check has passed, on the layout build's netlist. The
-  two top-level tests have not run on a netlist (see Gate-level checks).
+* ``make gate`` has run on the layout build's netlist only. Each top-level test has run
+  once, with one seed, and ``gate-reset`` did not finish on ``ccd5c78`` (see Gate-level
+  checks).
 * Timing after synthesis has no wire model, and hold at that stage is measured with an
   ideal clock, so neither is a sign-off figure.

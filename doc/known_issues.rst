@@ -29,8 +29,10 @@ Features not built
        assembled. ``kes`` (47,170 cells) is split into ``kes`` and ``kes_lambda`` with
        estimated sizes of about 27,700 and 19,500 cells, and ``xform_transpose``,
        ``loc_scale_table`` and ``loc_deriv`` have not been synthesized as parts, so their
-       size against the 40,000-cell limit is not known. The top part's 21,437 ports
-       give it a 715 um die.
+       size against the 40,000-cell limit is not known. The registers added to ev_wdma
+       (about 3,500 flops) are expected to take the ``wdma`` part past 40,000 cells, and
+       it has not been synthesized as a part since (``make synth-part-wdma`` did not
+       finish). The top part's 21,437 ports give it a 715 um die.
    * - Paths through a part
      - A path that enters a unit's part at one cut port and leaves it at another
        without a flop has no share of the cycle under the cut budgets and fails setup
@@ -39,46 +41,65 @@ Features not built
        ``forney_req_row_o`` (-93 ps), ``loc_forney`` ``start_i`` to ``done_o``
        (-256 ps) and to ``acc_o`` (-103 ps), and ``wdma`` ``cpl_req_valid_i`` to
        ``beat_ready_o`` (-616 ps) and ``spad_rd_rsp_valid_i`` to ``u_addr.item_i``
-       (-554 ps). Each needs a flop in the RTL. The wires between units through the
+       (-554 ps). All of them are registered now. ev_fix asks for its Forney factors
+       from a register, and ev_loc's Forney and derivative engines take their sizes and
+       tiles at the start, so their requests and done leave registers.
+       ``make synth-part-fix`` and ``make synth-part-loc_forney`` find no path from one
+       port of the part to another, with worst setup +656 ps (``forney_factor_i`` through
+       the Forney multiply to ``spad_req_o``) and +689 ps at the slow corner, and
+       +1,914 ps and +1,902 ps register to register. The ev_wdma paths are registered too. Read data and bursts go through 2-entry
+       FIFOs, the completion request is held in a register and ev_wdma_addr has a skid
+       register, and a check of the RTL finds no input-to-output path in the ``wdma``
+       or ``wdma_addr`` part other than the clock and reset. The wires between units through the
        top part, which failed by 56 ps under that budget, now have 10 % of the cycle,
-       but no part has been run under the present budgets.
+       but no part has been routed under the present budgets. One case is left. The
+       ``loc`` part passes the Forney, scale and buffer-port wires between the top part
+       and its own sub-parts with no flop, and both ends are cuts with 55 % of the cycle
+       outside the part, so each such wire is about 10 % of the cycle over its budget.
+       It needs a budget for wires that only pass through a part, or a flop there at the
+       cost of a cycle.
    * - Synthesis of the full default build
-     - ``make synth`` now synthesizes module by module (``SYNTH_HIERARCHICAL=1``). A
-       first run with ``SYNTH_MINIMUM_KEEP_SIZE=5000`` passed the coarse passes with
-       sharing per module in about 10 minutes and was killed for lack of memory on
-       the shared machine after 90 minutes in the fine-stage ``opt``. A second run
-       with a keep size of 2,000 reached ABC's mapping, module by module, after about 1 h 50
-       min on the loaded machine and was stopped unfinished. The
-       whole block has no 360 MHz figure on the current RTL. Per unit, after synthesis
-       with an ideal clock and no wire model, on the current RTL: ``synth-unit-fix``
-       +931 ps, ``synth-unit-kes`` +970 ps, ``synth-unit-xform`` +1,319 ps and
-       ``synth-unit-wdma`` +44 ps worst
-       setup slack at the slow corner, hold met at the fast corner. The other units'
-       figures are older (see the implementation notes, Synthesis).
+     - ``make synth`` synthesizes module by module (``SYNTH_HIERARCHICAL=1``,
+       ``SYNTH_MINIMUM_KEEP_SIZE=2000``). Its synthesis step finished once, on the RTL
+       before the registered port-to-port paths (``5a3acf2``), in 1 h 35 min with a peak
+       of 4.2 GB: 799,764 cells, 401,000 um2 with the macros. An
+       earlier attempt on the same settings was killed for lack of memory by other
+       work on the machine. The timing step did not finish. Its pre-placement
+       ``repair_design``, which buffers the long and high-fanout nets, took an hour
+       for its first iteration (110,462 buffers, 924,315 nets left), and was stopped.
+       A run without that pass is meaningless here, because it timed the unbuffered
+       fanout of each scratchpad bank array's write register to every macro row at
+       -19,375 ps. So the whole block still has no 360 MHz figure. Per unit, after
+       synthesis with an ideal clock and no wire model: ``synth-unit-fix`` +931 ps and
+       ``synth-unit-kes`` +970 ps before their registered paths, ``synth-unit-xform``
+       +1,319 ps,
+       ``synth-unit-wdma`` +512 ps, ``synth-unit-csr`` +954 ps, ``synth-unit-twid``
+       +1,441 ps and ``synth-unit-pwr`` +834 ps worst setup slack at the slow corner,
+       hold met at the fast corner. ``synth-unit-rdma`` was stopped after 50 minutes in
+       ABC, and the ev_spad and ev_seq figures are older (see the implementation notes,
+       Synthesis).
    * - Gate-level checks
-     - ``make gate-reset GATE_BUILD=layout`` passed on the layout build's netlist:
-       every control output is known in every cycle after reset, from X in Icarus.
-       ``gate-test-half_rate`` and ``gate-test-recover_random`` have not run to the
-       end on any netlist, and the full-size netlist has not been simulated. The
+     - The gate-level reset check (``make gate-reset``) has not finished on the
+       current RTL. Its Icarus compile of the flat layout-build netlist was stopped
+       after 47 minutes. The two top-level gate-level tests (``gate-test-half_rate``
+       and ``gate-test-recover_random``, ``GATE_BUILD=layout``) pass on that netlist,
+       one seed each, and the full-size netlist has not been simulated. The
        gate-level tests use the project's macro models, which the RTL tests never
        use, so a tiling fault in the RAM wrapper would first show there.
    * - Coverage shortfalls
-     - ``make coverage`` meets 90 % of lines and of branches for every unit and the
-       whole design (95.5 % and 97.3 %), except ev_seq's lines at 89.1 %, whose
-       unreached points are mostly stop branches of the decode programs in states no
-       test stops in. Six of the 63 cover points are not hit: unaligned shard starts on
-       reads and on writes, an all-zero stripe, a lost round-robin credit, an abort of
-       all eight queues with work in each, and a reset with every queue loaded. The
-       last is a corner case of the requirements that ``tb-test-reset_traffic``
-       drives, so either the property or the test falls short. Each is listed in
-       ``dv/cov/known_shortfalls.txt``.
+     - The 94 runs of one ``make ci`` on the current RTL, read as ``make coverage``
+       reads them, give 95.4 % of lines and 96.0 % of branches over the whole block and
+       every unit at 90 % or more (ev_seq 95.8 % and 95.5 %). That make stopped on a
+       wall-clock time-out before the ``sweep-ci`` runs, so ``make coverage`` as a
+       whole has not passed on this tree. ev_seq's lines have left the shortfall list,
+       because the stop-state tests reach its stop branches. Every cover point of the verification plan is
+       hit by a test that checks the outcome, except ``invalid_lg_n_c``. The default
+       build cannot break the lg N rule alone, as the property means it, because its
+       largest lg N of 12 is also the most that n up to 4,096 needs. The point is
+       listed in ``dv/cov/known_shortfalls.txt``.
    * - Cover properties
-     - Some cover properties approximate their row of the verification plan:
-       ``rw_overlap_c`` does not check that the reads and writes belong to one job,
-       the page-split covers catch only a continuation burst issued right after the
-       first part, and a validation-rule cover fires whenever its rule is broken, even
-       if another rule is broken too. They read nets inside ev_top and ev_csr, so a
-       rename there breaks the ``tb_top`` build.
+     - The cover properties read nets inside ev_top and ev_csr, so a rename there
+       breaks the ``tb_top`` build.
 
 Failing tests
 -------------
@@ -124,13 +145,18 @@ Missed or reduced figures
      - A solve drops the prefetched next tile, which costs one more tile load per
        solve.
    * - CI time
-     - ``.ci/run`` has not been timed on a clean clone with the present content. One
-       ``make -k ci`` on a tree whose unit and engine objects were partly in the compiler
-       cache, with layout and synthesis runs beside it, took 45 minutes, against an aim
-       of half an hour. The chain is the engine build and then
-       ``tb-test-recover_perf``, which with the coverage instrumentation simulates for
-       1,602 CPU seconds (about 570 before), so it alone takes about half an hour. A
-       threaded build of that test (``TB_PERF_THREADS``) has not been tried.
+     - ``tb-test-recover_perf`` runs on an uninstrumented build of its own, one
+       thread, built and run in one recipe. Its 2,271 coverage points are all reached by
+       the other tests. On the shared machine a four-thread build took more CPU than
+       one thread and was not faster. The longest chain is now the instrumented engine
+       build and ``verify_random``. The aim for ``.ci/run`` is half an hour. One
+       ``.ci/run`` on a clean clone with an empty HOME, cold compiler cache and one
+       synthesis job beside it, stopped after 47 minutes when ``tb-test-repair_random``
+       ran past its 900 s wall-clock limit (it needs about 600 s of CPU). By then the
+       lints, elaborations, every top-level test but two, and every task of
+       ``make formal-ci`` (1,636 s) had passed. Its limit is now 1,800 s, as are those
+       of the two decode stop-state tests. The ``sweep-ci`` runs and the mutants of
+       that make did not run, so the time of a whole ``.ci/run`` is not known.
    * - Pass overhead
      - One pass is in flight at a time, and each costs about 20 cycles of drain and
        set-up, 4 more with ev_fix on the path. The registered buffer-port request of
@@ -159,17 +185,22 @@ Weaknesses found by review
      - ev_loc keeps a working store of 64 Ki symbols, and ev_rdma (bad and located
        rows) and ev_seq (live rows) keep 4,096-bit bitmaps in flops.
    * - Timing of the decode and write-out units
-     - ev_fix's Forney multiply now has a stage of its own (``FixLatency`` 4), ev_kes
-       registers its buffer-port request and its ``cmd_ready_o``, and ev_wdma's beat
-       and status readys come from a skid register. After the changes
-       ``synth-unit-kes`` gives +970 ps (was +915 ps) and ``synth-unit-fix`` +931 ps,
-       whose worst path is the port-to-port request valid passed to ev_loc. In ev_kes,
-       ``stop_i`` to ``pass_valid_o`` and to ``done_o`` stay combinational. After its change ``synth-unit-wdma`` meets 360 MHz with 44 ps to
-       spare on ``job_stop_i`` through the issue stage's cancel check to ``aw_o``, which
-       needs a register or a balanced OR tree. ``synth-unit-xform`` (+1,319 ps) found
-       neither the transposer's write crossbar nor its read unskew among the worst paths.
-       ``synth-unit-spad``, ``-seq``, ``-rdma``, ``-csr``, ``-twid`` and ``-pwr`` were not
-       run on the current RTL, and ``synth-unit-loc`` has never finished.
+     - ev_fix asks for the Forney factors from a register and multiplies them in the
+       last of its four stages (``FixLatency`` 4), where they arrive, and ev_kes
+       registers its buffer-port request and its ``cmd_ready_o``. ``synth-unit-kes``
+       gave +970 ps before the stop change below, and ``make synth-part-fix`` gives
+       +656 ps on the factor path. ev_kes now sees the stop through ``stop_q`` at the
+       pass port and in ``done_o``, so a pass request can still rise in the first cycle
+       of a stop, and a stop that first rises in the done cycle no longer fails that
+       solve. ``synth-unit-kes`` and ``synth-unit-fix`` have not been run since.
+       ev_wdma's cancel check now uses only the slot's cancel flag, and its readys and
+       completion request come from registers (see Paths through a part).
+       ``synth-unit-wdma`` gives +512 ps, worst from ``ptr_q`` to ``beat_ready_o``, with
+       81,491 cells and 12,569 flops (was +44 ps, 64,999 cells and 9,005 flops).
+       ``synth-unit-xform`` (+1,319 ps) found neither the transposer's write crossbar nor
+       its read unskew among the worst paths. ``synth-unit-spad`` and ``-seq`` were not
+       run on the current RTL, ``synth-unit-rdma`` was stopped in ABC, and
+       ``synth-unit-loc`` has never finished.
    * - Gating assertions
      - The assertions at the end of ev_top that no valid reaches a gated unit while its
        enable is low list each unit's valids by hand, so a new port must be added to
@@ -179,39 +210,39 @@ Weaknesses found by review
      - ``tb-test-repair_stop`` and ``tb-test-verify_stop`` find the solve through
        ev_kes's activity bit, which is also high while a command or a coefficient is
        offered to it, and stop two points of a solve. The ev_kes unit test stops
-       every phase. ev_kes ends a stopped solve only after the rest of its
-       coefficient column, which ev_seq always sends in full.
+       every phase, and ``tb-test-stop_states_repair_solve`` stops ev_seq in each of
+       its six REPAIR solve states. ev_kes ends a stopped solve only after the rest of
+       its coefficient column, which ev_seq always sends in full.
+   * - States the stop-state tests cannot reach
+     - An abort cannot be made to arrive in ``StDecode`` or ``StStart``. It reaches
+       the job control 5 cycles after the register write, and those states are over
+       within 3 cycles of dispatch. The reset samples of ``stop_states_reset`` all fall
+       before the job's first write, so tiles written before a reset are not exercised
+       there. In ``stop_states_recover`` the forward and backward Look, Act and Wait
+       states were not stopped, and in ``stop_states_repair`` ``CmpFwdLook`` was not.
    * - Decode programs in the ev_seq unit testbench
      - The unit testbench ties off the ev_loc, ev_kes and ev_fix ports, so RECOVER,
        DELTA and REPAIR are tested at the top level only.
-   * - Formal proofs outside CI
-     - ``make formal-ci`` runs the proofs that close in minutes. The ring tasks
-       ``abort_owner`` (60 s in one run, past its 900 s limit in a ``make ci``),
-       ``record_owner``, ``dispatch_entry``, ``abort_forward``, ``fetch_single``,
-       ``abort_held``, ``ack_clean``, ``ack_expected``, ``fetch_stable``,
-       ``dispatch_enabled`` and ``fetch_enabled``, the ring BMC tasks and the ev_wdma
-       cover run only in ``make formal``, because each took from several minutes to
-       past its 900 s limit on a loaded machine. ``dispatch_entry`` passed alone in
-       413 s, ``dispatch_enabled`` and ``fetch_enabled`` timed out before their lemma
-       was added and were not run with it, ``ack_expected`` and ``fetch_stable`` were
-       not rerun after the dispatch overlap, and ``bmc_q3_r2`` now runs to 24 cycles
-       with no cover at that size. ``make formal`` as a whole has not been run to the
-       end.
-   * - Route checker in the ev_seq unit testbench
-     - The ev_seq_route checker is bound at the top level only. The ev_seq unit
-       testbench's stand-in for ev_xform takes a new pass in the cycle that its
-       previous pass ends, which the checker's neighbour rule excludes, so that
-       testbench runs without it.
-   * - Lemmas of the ring proofs
-     - ``abort_owner`` and ``dispatch_entry`` are unbounded only together with lemma
-       assertions on ev_csr's internal state, which are proved in the same task.
+   * - Formal proofs in CI
+     - Every task of ``make formal`` now runs in ``make formal-ci``. The ring tasks
+       ``abort_owner``, ``dispatch_entry``, ``record_owner``, ``dispatch_enabled``,
+       ``fetch_enabled`` and ``abort_forward`` are unbounded only together with lemma
+       assertions on ev_csr's internal state, which are proved in the same task. The
+       ev_wdma proof is bounded (20 cycles, and 13 for the record data). In the one run
+       of all 31 targets, on a loaded machine, ``record_owner``, ``dispatch_enabled``,
+       ``fetch_enabled``, ``bmc_q2_r2`` and ``bmc_q2_r4`` were cut by the wall clock.
+       All five passed in the ``make formal-ci`` of one ``make ci``, where every task of
+       ``make formal`` passed in 1,636 s with 8 jobs beside the tests (load 11 to 14),
+       longer than the aim of about 15 minutes. ``record_order`` took 833 s of process
+       time there against 180 s in the earlier run, so the CPU limit is now 1,800 s per
+       task and 3,600 s for the two deepest BMC tasks. The wall time of
+       ``make formal-ci`` on an idle machine has not been measured. From the process
+       times of the tasks we estimate 7 to 8 minutes at 8 jobs.
    * - ev_wdma stop proof
-     - Bounded at 20 cycles (abc bmc3), because abc pdr had not decided it after 20
-       minutes. It tells a record write from a data write by address, and checks
-       neither the record's W data nor that every record is answered. Its cover had not
-       reached the answer to a record taken after the acknowledgement. In the unit
-       stop test a status command follows each stop and ends the checker's watch, so
-       the no-write check may never be active there.
+     - Bounded at 20 cycles (abc bmc3), and the record-data check at 13, because abc
+       pdr had not decided it after 900 s. It tells a record write from a data write by
+       address. Its cover reaches the answer to a record taken after the
+       acknowledgement at step 9.
    * - Bank-map proof scope
      - ``formal-bank-map`` proves the access shapes against the package's bank
        function. The RTL crossbar is checked against the same property by a
@@ -222,17 +253,32 @@ Weaknesses found by review
        assertions (568, 596 and 539).
    * - Top-level lane counts
      - The top-level tests run the default build. Other lane counts and m = 8 are
-       reached at the top level only by ``make sweep`` and ``sweep-ci``, which now run
-       every job type. ``make sweep`` at its 36 points has not been run with the
-       DELTA, RECOVER and REPAIR tests.
+       reached at the top level only by ``make sweep`` and ``sweep-ci``, which run
+       every job type. ``make sweep`` has been started once and was stopped after
+       2 h 14 min on an overloaded machine, with no failure. The 66 runs of
+       ``m8-l4-g6``, ``m8-l4-g7``, ``m8-l8-g6``, ``m8-l8-g7``, ``m8-l16-g6``,
+       ``m8-l16-g7``, ``m8-l32-g6``, ``m8-l32-g7``, ``m16-l4-g6``, ``m16-l4-g7`` and
+       ``m16-l4-g8`` passed. At ``m16-l4-g9``, ``encode_sweep``, ``invalid_desc`` and
+       ``delta_sweep`` passed, ``verify_random`` was stopped, and ``recover_sweep`` and
+       ``repair_sweep`` did not run. ``m16-l4-g10`` to ``m16-l4-g12`` and every point of
+       ``m16-l8``, ``m16-l16`` and ``m16-l32`` were not run.
    * - Write checks of the testbench
-     - The write check finds the running job from each job's first read. A queued job
-       whose inputs share a line with the running job's counts as started, so a write
-       into its buffers is not flagged. The self-test shows that the WLAST and
-       burst-length checks fire on planted faults, but was not run with a check
-       removed.
+     - The write check takes each job's buffers from its descriptor and the running
+       job from the host interface's ordering. While no transfer is open, a write into
+       the job queued directly behind the last running one cannot be told apart from
+       that job's start, and is flagged only when the earlier job moves data again. No
+       top-level run plants an engine write into a queued job. The scoreboard's
+       started flag, used for replaced slots and at the abort acknowledgement, still
+       marks every job that reads a shared line.
+   * - Zero-tile cover property
+     - ``zero_after_nonzero_c`` takes a tile as nonzero from ev_seq's ``load_done``
+       report, which says not-all-zero for the first load of every job even when every
+       data shard is zero. It therefore also fires on all-zero stripes. It has not been
+       rewritten the way ``zero_stripe_c`` was.
    * - Constant tables and flop arrays
-     - ev_kes's s_r table is exactly 4,096 bits, the flow's memory limit. An elaboration
-       of the current RTL found three registers of 4,096 bits in the default build,
-       ev_rdma's bad and located bitmaps and ev_seq's live-row bitmap (see the
-       implementation notes, Flop arrays), and none in the layout build.
+     - ev_kes's s_r table is exactly 4,096 bits, the flow's memory limit. A scan of the
+       flops of the current RTL finds three registers of 4,096 bits in the default
+       build, ev_rdma's bad and located bitmaps and ev_seq's live-row bitmap, each a row
+       bitmap read whole every cycle (see the implementation notes, Flop arrays). The
+       layout build has none, because there they are 256 bits. The next largest is
+       ev_id_ctx at 2,240 bits.

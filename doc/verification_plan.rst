@@ -59,9 +59,12 @@ failed. A run that crashes, times out or does not print that line fails.
        in flight and equal the predicted value, or to its status array, or to the
        completion ring. Each record is checked when it lands. Its write check
        (``ev_write_check``) takes every write burst whole, requires it to land in
-       a buffer of the running job (the live job whose reads began last) or in the
+       a buffer of a job that can be running when its address is taken, or in the
        completion ring, and keeps the burst statistics of shard writes for the
-       tests.
+       tests. The buffers are taken from the descriptors. A job with a transfer open
+       is the running one, a job seen before the latest one has ended, and at most
+       two jobs without a record in memory have been dispatched, each queue's in ring
+       order (host interface, Ordering).
 
 Expected values are computed when a job is submitted, so a test submits a job that
 reads another job's output only after that job's record has been seen.
@@ -214,6 +217,32 @@ Design review findings are named by their failing case. Shapes are written (n, k
        lg_t = 12, 2T > n, shard length 0, odd and over 1 MiB, a misaligned pointer
        list, DELTA index k, odd DELTA address, REPAIR with T = 512, RECOVER with
        T + 1 erased. Then a legal job on the same queue.
+     -
+   * - ``zero_stripe``
+     - ENCODE of four stripes whose data shards are all zero (32, 128, 9 and 200
+       shards). Each must complete OK with every parity byte zero.
+     -
+   * - ``unaligned_shards``
+     - ENCODE with every shard 2 to 62 bytes off a line, a parity shard crossing a
+       page at 0xFC2, k/n = 0.5 with a lone unaligned parity shard (64, 32) and data
+       shard (16, 8), and (2, 1) with an unaligned data shard, then an unaligned
+       parity shard.
+     -
+   * - ``wrr_credit``
+     - Queue weights 3, 2 and 0 with 2, 4 and 2 jobs buffered behind a full
+       completion ring. The dispatch order 0 0 1 1 1 2 1 2 is checked against the
+       scheduling rule. Queue 0 runs out of jobs with credit left, and later so does
+       queue 1.
+     -
+   * - ``abort_all``
+     - Two long jobs per queue. All eight queues are aborted back to back once every
+       queue shows PREFETCHED or RUNNING. Eight ABORT_DONE are checked, the running
+       job must complete ABORTED and no record may follow the acknowledgements. After
+       re-enabling, every remaining job must complete OK in ring order.
+     -
+   * - ``reset_loaded``
+     - Two long jobs per queue, reset with every queue loaded and traffic in flight.
+       The reset values are checked, then two jobs per queue run to completion.
      -
 
 Power, quiesce and throughput tests
@@ -560,6 +589,54 @@ strobes.
        shard. Written for the error paths of the decode jobs, and not yet run.
      -
 
+Stop-state tests
+~~~~~~~~~~~~~~~~
+
+These tests stop a job in each state of its program in ev_seq. They read the state
+through five integer probes of ev_seq's state registers: the job control, the ENCODE
+tile program, the decode tile program, the VERIFY program and the DELTA program. A
+test runs (192, 128) stripes, one copy per state, and aborts each copy so that the
+stop falls in that state. Every stop must give the ABORTED record before ABORT_DONE
+and nothing written afterwards. The shards that the job may not write must be
+unchanged, and every written line must hold the model's bytes. The next job on the
+queue and a job on another queue must then complete correctly. A state in which the
+abort did not land is printed as ``NOT STOPPED`` and is not counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - States stopped in one run
+   * - ``stop_states_encode``
+     - All six ENCODE tile states, and ``StPointers``, ``StCount`` and ``StRun`` of
+       the job control.
+   * - ``stop_states_delta``
+     - 7 of the 7 DELTA states.
+   * - ``stop_states_verify``
+     - 13 of the 13 VERIFY states.
+   * - ``stop_states_recover``
+     - 6 of the 12 decode tile states. The forward and backward Look, Act and Wait
+       states were missed. RECOVER never enters the six solve states, because it has
+       no solve.
+   * - ``stop_states_repair``
+     - 11 of the 12 decode tile states. ``CmpFwdLook`` was reached but missed in
+       three tries.
+   * - ``stop_states_repair_solve``
+     - 6 of the 6 REPAIR solve states.
+   * - ``stop_states_reset``
+     - Reset with the memory in nine sampled states across the five job types, then
+       jobs on the same queue and on another queue.
+
+An abort cannot be made to arrive in ``StDecode`` or ``StStart``, because it reaches
+the job control 5 cycles after the register write and those states are over within
+3 cycles of dispatch. The reset samples all fall before the job's first write.
+
+Note that a DELTA aborted in ``RunIdle`` completed ABORTED with DATA_WRITTEN set, and
+one of its 864 output lines, under a write burst that had been accepted, kept its old
+bytes. The host interface chapter allows this (Outcomes of the data jobs, a DELTA
+stopped after some parity was written, "possibly part of the current one").
+
 Cover points
 ------------
 
@@ -579,8 +656,10 @@ reads the bus, the register port, the Q-channel and a few nets of ev_top and ev_
      - How it shows
      - Cover properties
    * - Reads and writes of one job in flight together
-     - ``abort_busy``, ``reset_traffic``
-     - the test waits for both before acting
+     - ``abort_busy``, ``reset_traffic``, ``abort_all``, ``reset_loaded``
+     - the test waits for both before acting. A burst counts for the job when it is
+       issued while the job runs and is neither a descriptor fetch nor a completion
+       record.
      - ``rw_overlap_c``
    * - 64 reads outstanding, 32 writes outstanding
      - ``encode_perf``, ``abort_busy``
@@ -592,11 +671,12 @@ reads the bus, the register port, the Q-channel and a few nets of ev_top and ev_
      - ``read_out_of_order_c``, ``read_interleaved_c``
    * - Burst split at a 4 KiB boundary, read and write
      - ``unaligned_page``
-     - memory protocol check passes on crossing shards
+     - memory protocol check passes on crossing shards. The continuation is counted
+       whenever it is issued within the job.
      - ``read_page_split_c``, ``write_page_split_c``
    * - Shard start not 64-byte aligned, shard end not 64-byte aligned
-     - ``unaligned_page``, ``half_rate``, ``encode_random``
-     - buffer placement
+     - ``unaligned_shards``, ``unaligned_page``, ``half_rate``, ``encode_random``
+     - shard starts taken from the pointer list as the engine reads it
      - ``read_start_unaligned_c``, ``write_start_unaligned_c``, ``write_end_unaligned_c``
    * - T = 1, T = 2, T = 2,048
      - ``encode_shapes``, ``encode_4096``
@@ -607,8 +687,9 @@ reads the bus, the register port, the Q-channel and a few nets of ev_top and ev_
      - job shapes
      - ``shortened_c``, ``n_not_multiple_of_t_c``
    * - All-zero chunk, all-zero tile after a nonzero one, all-zero stripe
-     - ``zero_chunks``
-     - data placement
+     - ``zero_chunks``, ``zero_stripe``
+     - data placement. A stripe counts as zero when every beat it read outside its
+       pointer list was zero.
      - ``zero_chunk_c``, ``zero_after_nonzero_c``, ``zero_stripe_c``
    * - Completion ring full with descriptors buffered
      - ``all_queues``, ``cq_full``
@@ -619,7 +700,7 @@ reads the bus, the register port, the Q-channel and a few nets of ev_top and ev_
      - 79 records through an eight-entry ring
      - ``cq_wrap_c``
    * - Weighted round-robin with every queue a candidate, credit carried and lost
-     - ``all_queues``
+     - ``all_queues``, ``wrr_credit``
      - exact order check
      - ``wrr_all_candidates_c``, ``wrr_credit_kept_c``, ``wrr_credit_lost_c``
    * - Coalescing by count, by timeout, by lowering the count
@@ -648,11 +729,12 @@ reads the bus, the register port, the Q-channel and a few nets of ev_top and ev_
      - ``reset_with_traffic_c``, ``access_after_reset_c``
    * - Each validation rule
      - ``invalid_desc``
-     - one descriptor per rule
+     - one descriptor per rule, each breaking its rule alone (n below 2 also breaks
+       the T rule). ``invalid_lg_n_c`` cannot be reached in the default build.
      - ``invalid_opcode_c``, ``invalid_flags_c``, ``invalid_n_c``, ``invalid_t_c``, ``invalid_lg_n_c``, ``invalid_bytes_c``, ``invalid_ptr_list_c``, ``invalid_delta_c``, ``invalid_repair_t_c``, ``invalid_erasures_c``
    * - Reset with all eight queues loaded, abort of all eight queues at once
-     - ``reset_traffic``, ``abort_busy``
-     - Q_STATUS polled before the reset, eight acknowledgements
+     - ``reset_traffic``, ``reset_loaded``, ``abort_busy``, ``abort_all``
+     - Q_STATUS polled before acting, eight acknowledgements
      - ``reset_queues_loaded_c``, ``abort_all_queues_c``
    * - Idle quiesce with the clock stopped for a random time
      - ``power_quiesce``
@@ -682,6 +764,13 @@ reads the bus, the register port, the Q-channel and a few nets of ev_top and ev_
      - ``host_write_bursts``
      - burst lengths printed for the RECOVER write-out
      - ``write_out_page_split_c``
+
+Two properties take a queue's state from ev_csr. ``abort_all_queues_c`` is hit when
+each of the eight queues has been aborted while its descriptor was buffered or its job
+running, with none re-enabled in between, and ``reset_queues_loaded_c`` takes a queue
+as loaded when its descriptor is buffered or its job running. The flags that the
+covers sample start at zero, because a random initial value could otherwise count as
+a hit at the first clock edge.
 
 Measured targets
 ----------------
@@ -735,12 +824,14 @@ the RECOVER write-out meets its 12.96 beats at 0.542 beats per cycle. With singl
 beats from ev_xform the ENCODE write-out was 4,096 bursts of one beat at 0.092 beats
 per cycle (``make tb-test-host_write_bursts``).
 
-The counters and the power probes are the only internal signals the testbench reads:
+The counters and the probes are the only internal signals the testbench reads:
 ``u_spad``'s ``count_arr_reads_o`` and ``count_dma_reads_o``, ``u_seq``'s
-``count_pbuf_reads_o``, and ev_top's ``gate_en`` and ``unit_active``. A build without
+``count_pbuf_reads_o``, ev_top's ``gate_en`` and ``unit_active``, and ev_seq's five
+state registers (see Stop-state tests). A build without
 the counters (``EV_TB_NO_PROBES``) fails ``encode_perf``. ``repair_stop`` and
 ``verify_stop`` read the ev_kes bit of ``unit_active`` to find a solve, and fail in a
-build without that probe.
+build without that probe. The stop-state tests read ev_seq's job-control and runner
+state registers and fail in a build without probes.
 
 Configuration sweep
 -------------------
@@ -839,8 +930,9 @@ held to the model like any other job.
 
 The points are m = 16 with 4, 8, 16 and 32 lanes and a largest lg N of 6 to 12, and
 m = 8 with the same lanes and a largest lg N of 6 and 7 (lg N is at most m - 1). That
-is 36 points and 216 runs. ``make sweep`` runs them all, with the builds in parallel
-under ``make -j``, and is not part of ``make test``. A point is named like
+is 36 points and 216 runs. ``make sweep`` runs them all, building the points in
+order, two at a time at ``-j2``, each point's runs following its build. It collects no
+coverage and is not part of ``make test``. A point is named like
 ``m16-l32-g9`` and keeps its build and logs in ``build/sweep/<point>``. ``make
 sweep-ci`` is part of ``make test`` and runs three points:
 
@@ -872,13 +964,47 @@ sweep-ci`` is part of ``make test`` and runs three points:
 Both targets list every failing run and fail. The known-failures list applies to
 sweep runs too, with names such as ``sweep-m8-l4-g7-invalid_desc``.
 
+``make sweep`` has been started once, and was stopped after 2 h 14 min on an
+overloaded machine. No run failed. How far it got:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Points
+     - Result
+   * - ``m8-l4-g6``, ``m8-l4-g7``, ``m8-l8-g6``, ``m8-l8-g7``, ``m8-l16-g6``,
+       ``m8-l16-g7``, ``m8-l32-g6``, ``m8-l32-g7``, ``m16-l4-g6``, ``m16-l4-g7``,
+       ``m16-l4-g8``
+     - Every run passed (66 runs).
+   * - ``m16-l4-g9``
+     - ``encode_sweep``, ``invalid_desc`` and ``delta_sweep`` passed.
+       ``verify_random`` was stopped, and ``recover_sweep`` and ``repair_sweep`` did
+       not run.
+   * - ``m16-l4-g10`` to ``m16-l4-g12``, every point of ``m16-l8``, ``m16-l16`` and
+       ``m16-l32``
+     - Not run.
+
+Gate-level tests
+----------------
+
+``make gate`` runs two top-level tests on a synthesized netlist, outside CI (see the
+implementation notes, Gate-level checks). ``gate-test-half_rate`` (ENCODE) and
+``gate-test-recover_random`` (RECOVER, two jobs) pass on the layout build's
+synthesized netlist (``make gate GATE_BUILD=layout``), one seed each, in 23,233 and
+34,736 cycles. The reset check from X (``make gate-reset``) has not finished, because
+its Icarus compile of the flat netlist was stopped after 47 minutes. The full-size
+netlist has not been run.
+
 Coverage
 --------
 
 Coverage comes from the same simulations that ``make test`` runs. Every simulation
 build is made with Verilator's ``--coverage-line`` and ``--coverage-user`` (the
 ``COV_BUILD_FLAGS`` of ``dv/cov/cov.mk``), and every run writes its own data file
-into ``build/cov/runs``. The unit testbenches count as much as the top-level tests,
+into ``build/cov/runs``. The one exception is ``tb-test-recover_perf``, which runs
+without instrumentation and adds no data. Every point that its instrumented run
+reached is reached by the other top-level tests. The unit testbenches count as much as the top-level tests,
 because they reach corners of a unit that the top level reaches rarely. The
 testbench, the models and the formal harnesses are left out by ``dv/cov/cov.vlt``.
 A run on a fixed seed gives the same data on every make, so the figures move only
@@ -914,16 +1040,17 @@ holds for the ASAP7 macro wrappers outside the layout builds and for generate
 branches of configurations that no test builds.
 
 ``make ci`` runs ``make coverage``. The instrumented builds and runs cost more CPU
-time than plain ones, but there is no second build or run of any test (see the
-implementation notes, Continuous integration time).
+time than plain ones, but no test runs twice. ``tb-test-recover_perf`` has an
+uninstrumented build of its own, with one thread (see the implementation notes,
+Continuous integration time).
 
-The figures below are from one ``make -k ci`` of the current tree (287 runs of unit
-and top-level tests), read with ``dv/cov/cov_report.py`` as ``make coverage`` reads
-them. The ev_seq unit runs of that make had failed on a stale build and were run again
-before the report.
-Every unit and the whole design meet 90 % of branches, and every unit but ev_seq meets
-90 % of lines. The exclusions are the default arms of three fully decoded state machines
-and the constant functions that build a localparam table or size (ev_twid, ev_gf_mul,
+The figures below come from the 94 unit and top-level runs of one ``make ci`` on the
+current RTL, read by ``dv/cov/cov_report.py`` as ``make coverage`` reads them. That make
+stopped after ``tb-test-repair_random`` ran past its wall-clock limit, so the runs of
+``sweep-ci``, ``repair_random`` and ``stop_states_reset`` are not in them, and ev_pkg,
+whose points are all constant functions, has no point left in them. Every unit meets
+90 % of its lines and branches, and every cover point but ``invalid_lg_n_c`` is hit. The exclusions are the default arms of
+three fully decoded state machines and the constant functions that build a localparam table or size (ev_twid, ev_gf_mul,
 ev_loc and ev_pkg), whose points never run.
 
 .. list-table::
@@ -946,8 +1073,8 @@ ev_loc and ev_pkg), whose points never run.
      - 100.0
    * - ev_csr
      - 73
-     - 73
-     - 100.0
+     - 71
+     - 97.3
      - 166
      - 165
      - 99.4
@@ -960,22 +1087,22 @@ ev_loc and ev_pkg), whose points never run.
      - 100.0
    * - ev_kes
      - 211
-     - 211
-     - 100.0
+     - 196
+     - 92.9
      - 246
-     - 239
-     - 97.2
+     - 227
+     - 92.3
    * - ev_loc
-     - 205
-     - 201
-     - 98.0
-     - 384
-     - 383
+     - 207
+     - 203
+     - 98.1
+     - 388
+     - 387
      - 99.7
    * - ev_pkg
-     - 6
-     - 6
-     - 100.0
+     - 0
+     - 0
+     - none
      - 0
      - 0
      - none
@@ -988,15 +1115,15 @@ ev_loc and ev_pkg), whose points never run.
      - 100.0
    * - ev_rdma
      - 121
-     - 112
-     - 92.6
+     - 111
+     - 91.7
      - 152
-     - 146
-     - 96.1
+     - 144
+     - 94.7
    * - ev_seq
      - 284
-     - 253
-     - 89.1
+     - 272
+     - 95.8
      - 466
      - 445
      - 95.5
@@ -1013,7 +1140,7 @@ ev_loc and ev_pkg), whose points never run.
      - 100.0
      - 0
      - 0
-     - none
+     - 100.0
    * - ev_twid
      - 12
      - 12
@@ -1022,12 +1149,12 @@ ev_loc and ev_pkg), whose points never run.
      - 16
      - 100.0
    * - ev_wdma
-     - 120
-     - 116
-     - 96.7
-     - 146
-     - 141
-     - 96.6
+     - 129
+     - 123
+     - 95.3
+     - 158
+     - 143
+     - 90.5
    * - ev_xform
      - 151
      - 141
@@ -1036,22 +1163,20 @@ ev_loc and ev_pkg), whose points never run.
      - 157
      - 93.5
    * - Whole design
-     - 1,285
-     - 1,227
-     - 95.5
-     - 1,900
-     - 1,848
-     - 97.3
+     - 1,290
+     - 1,231
+     - 95.4
+     - 1,916
+     - 1,840
+     - 96.0
 
-ev_seq misses the line target at 89.1 %. Its 31 unreached line points are mostly the
-stop branches of the decode-tile, VERIFY and DELTA programs in states where no test
-stops a job. 57 of the 63 cover points are hit. The six that are not are listed in
-``dv/cov/known_shortfalls.txt`` with their reasons: an unaligned shard start on a read
-and on a write as the properties are written, an all-zero stripe, a queue losing its
-round-robin credit, an abort of all eight queues with work in each, and a reset with
-every queue loaded as the property is written. The last is one of the corner cases of
-the requirements, which ``tb-test-reset_traffic`` does drive, so the property or the
-test is at fault, and this is not resolved.
+The stop-state tests reach ev_seq's stop branches, and ev_seq's lines have left the
+shortfall list. Those runs alone (``tb-test-stop_states_*``) give ev_seq 93.3 % of
+its lines and 93.1 % of its branches. Every cover point is hit by a test that checks
+the outcome, except one. The unaligned-start, all-zero-stripe, abort-all and
+reset-loaded properties were at fault and have been rewritten. The lost-credit case had
+no test, and ``wrr_credit`` now drives it. ``invalid_lg_n_c`` is listed as a
+shortfall, because the default build cannot break the lg N rule without the n rule.
 
 Formal proofs
 -------------
@@ -1061,22 +1186,28 @@ what its neighbours promise, which is written as an assumption. Each property is
 written twice, as an immediate assertion that SymbiYosys proves and as a concurrent
 assertion of the same expression that Verilator runs. The checker of ev_wdma is bound
 into the top level and the ev_wdma unit testbench, and the checker of ev_seq_route into
-the top level, so they run in ``make test``. There the neighbours' promises are
-assertions as well, which check that the real neighbours keep them. The ev_seq unit
-testbench does not bind the route checker, because its stand-in for ev_xform takes a new
-pass in the cycle that the previous one ends, which the promise of one pass at a time
-excludes.
+the top level and the ev_seq unit testbench, so they run in ``make test``. There the
+neighbours' promises are assertions as well, which check that the real neighbours keep
+them.
 
-``make formal`` runs every task below. ``make formal-ci``, which is part of
-``make ci``, runs the tasks that closed in minutes: the bank map, both route tasks, the
-ev_wdma BMC, the ring tasks ``record_order``, ``record_single``, ``dispatch_single``,
-``dispatch_slot``, ``record_slot``, ``record_due``, ``end_taken``, ``job_stable`` and
-``cpl_stable``, and ``cover_q2_r4``. The other ring tasks and the ev_wdma cover can run
-into their 900 s limit while the tests share the cores, so they stay outside CI.
-``abort_owner`` closed in 60 s in one run and ran past 900 s in a ``make ci``, so it
-stays outside too. A task passes only
-when SymbiYosys reports PASS within the task's wall-clock limit. A failed, unknown or
-timed-out task fails the target. Depths count clock cycles from the start of reset.
+In the ev_seq unit testbench the stand-in for ev_xform is ready only when no pass is in
+flight, so its ready is low in the cycle of ``pass_done_valid`` and in the first cycle
+after reset, and ``seq.mk`` binds the route checker into both of its builds. With the
+checker bound and the earlier stand-in, which took a new pass in the cycle that the
+previous one ended, ``test-seq-default-directed`` failed on ``xform_one_pass_a``, so
+the checker is live there. ``make test-seq`` passes all 17 tests. The ev_wdma unit stop
+test has four rounds that stop with data writes still queued, send no status command
+and keep completion records running. It fails unless the checker's watch starts and a
+record is answered after the acknowledgement.
+
+``make formal`` runs every task below, and ``make formal-ci``, which is part of
+``make ci``, runs every task of ``make formal`` too. There each task is a make target
+of its own, run with ``make -k -j$(FORMAL_CI_JOBS)`` (8 by default) and the longest
+tasks first. The limit of a task is CPU time per process (``ulimit -t``), so that a
+shared machine does not turn a slow run into a failure, and the wall clock is cut at
+``FORMAL_WALL_FACTOR`` times the limit (3 by default). A task passes only when
+SymbiYosys reports PASS within these limits. A failed, unknown or timed-out task fails
+the target. Depths count clock cycles from the start of reset.
 
 .. list-table::
    :header-rows: 1
@@ -1085,7 +1216,7 @@ timed-out task fails the target. Depths count clock cycles from the start of res
    * - Target
      - Unit and size
      - Tasks (engine, depth)
-     - Limit per task
+     - CPU limit per task
    * - ``formal-bank-map``
      - Bank function of ``ev_pkg``, every lane count and m
      - One proof per build
@@ -1100,8 +1231,8 @@ timed-out task fails the target. Depths count clock cycles from the start of res
      - ``prove`` (abc pdr, unbounded), ``cover`` (smtbmc, 12)
      - 300 s
    * - ``formal-wdma``
-     - ev_wdma of the layout build, every input free
-     - ``bmc`` (abc bmc3, 20), ``cover`` (smtbmc, 20)
+     - ev_wdma of the layout build, inputs free, shard and status data zero
+     - ``bmc`` (abc bmc3, 20), ``data`` (abc bmc3, 13), ``cover`` (smtbmc yices, 20)
      - 900 s
 
 The ring proofs are described with their harness in ``dv/formal/ring/README.rst``.
@@ -1109,7 +1240,10 @@ The ring proofs are described with their harness in ``dv/formal/ring/README.rst`
 them (the scheduler's job state against the harness's outstanding job, and the queue's
 abort flag, enable and buffered descriptor against the harness's view), because abc pdr
 did not close either property alone once the next job could run beside the previous
-record. ``dispatch_enabled`` and ``fetch_enabled`` keep the enable lemma.
+record. ``record_owner``, ``dispatch_enabled``, ``fetch_enabled`` and ``abort_forward``
+keep every ``lemma_*`` beside their property, and none of them needed a bound. The
+lemmas are also written as concurrent assertions, and ``make ring-sva`` passes with them
+at all three sizes.
 
 Pass and buffer ports
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1164,13 +1298,26 @@ after it.
        beat belongs to a completion record taken in that time, one of each per record.
    * - ``record_answered``
      - ``cpl_rsp_valid_o`` is high only for a record that was taken and not yet answered,
-       after the first AW to the record's line and the B of that AW.
+       after the first AW to the record's line, the record's W beat and the B of that
+       AW.
+   * - ``record_data``
+     - The record's W beat (the first beat after the last beat of every earlier AW)
+       carries the 16 record bytes at the record's offset with exactly their strobes,
+       and is a single-beat burst.
+   * - ``record_single``
+     - No record is taken while one is open.
+   * - ``record_held``
+     - ev_wdma is not idle while a record waits for its B.
+   * - ``record_answer``
+     - The answer is offered once that B has returned.
 
 The assumptions are that ev_seq sends no write command from its stop until the next
-job, that records are 16-byte aligned and that every B answers an AW that is
-outstanding. In the proof, data lies below 2^62 and records above 2^63, so that an AW
-to the record's line is the record's. In simulation a data write to an open record's
-line would be a fault of the test.
+job, that records are 16-byte aligned, that every B answers an AW that is outstanding,
+and that the memory answers the record's write only after its W beat
+(``record_b_after_w``, as AXI4 requires). The shard and status data are zero in the
+proof. Data lies below 2^62 and records above 2^63, so that an AW to the record's line
+is the record's. In simulation a data write to an open record's line would be a fault
+of the test.
 
 Doorbell to completion
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1181,16 +1328,17 @@ the record goes to the right slot. They take three things from their neighbour m
 ev_rdma answers each descriptor fetch once with its queue and slot, ev_seq ends each job
 it took once, and ev_wdma writes each record and answers it once. The last of these is
 ``record_answered`` above. The first two are left to the unit and top-level testbenches,
-whose scoreboards count fetches, jobs and records. ``record_answered`` does not check
-the data of the record's W beat, and it says nothing about a record that is never
-answered, which a bounded proof cannot show.
+whose scoreboards count fetches, jobs and records. A record that never gets its B is
+outside a bounded proof, and the record's data is checked to 13 cycles.
 
 Results
 ~~~~~~~
 
-Measured on the shared 8-core machine at a load average of 43 to 53, so the wall-clock
-times are several times those of an idle machine. The ring results are in the ring
-proofs' own document.
+The figures come from one run of all 31 targets, three at a time, on the shared
+machine at a load average of 21 to 24, so the wall-clock times are longer than on an
+idle machine. That run still cut every task at 900 s of wall clock, and the five tasks
+that it cut are given with their rerun under the CPU limit. Times are wall clock and
+process time in seconds. The ``pdr_q2_r2`` tasks are unbounded.
 
 .. list-table::
    :header-rows: 1
@@ -1199,28 +1347,140 @@ proofs' own document.
    * - Task
      - Engine
      - Bound
-     - Result (wall clock)
+     - Result (wall s / process s)
+   * - ``record_single``
+     - abc pdr
+     - none
+     - PASS (44 / 18)
+   * - ``dispatch_single``
+     - abc pdr
+     - none
+     - PASS (70 / 28)
+   * - ``record_order``
+     - abc pdr
+     - none
+     - PASS (483 / 180)
+   * - ``record_due``
+     - abc pdr
+     - none
+     - PASS (46 / 18)
+   * - ``end_taken``
+     - abc pdr
+     - none
+     - PASS (41 / 17)
+   * - ``fetch_single``
+     - abc pdr
+     - none
+     - PASS (188 / 73)
+   * - ``dispatch_entry``
+     - abc pdr
+     - none
+     - PASS (851 / 247)
+   * - ``record_slot``
+     - abc pdr
+     - none
+     - PASS (187 / 75)
+   * - ``dispatch_slot``
+     - abc pdr
+     - none
+     - PASS (188 / 68)
+   * - ``ack_clean``
+     - abc pdr
+     - none
+     - PASS (349 / 141)
+   * - ``ack_expected``
+     - abc pdr
+     - none
+     - PASS (98 / 39)
+   * - ``abort_forward``
+     - abc pdr
+     - none
+     - PASS (410 / 135)
+   * - ``abort_owner``
+     - abc pdr
+     - none
+     - PASS (624 / 245)
+   * - ``abort_held``
+     - abc pdr
+     - none
+     - PASS (40 / 17)
+   * - ``fetch_stable``
+     - abc pdr
+     - none
+     - PASS (41 / 18)
+   * - ``job_stable``
+     - abc pdr
+     - none
+     - PASS (63 / 27)
+   * - ``cpl_stable``
+     - abc pdr
+     - none
+     - PASS (38 / 18)
+   * - ``record_owner``
+     - abc pdr
+     - none
+     - Cut at 900 s of wall clock (passed in an earlier run, 359 / 190). In
+       ``make formal-ci`` within a ``make ci``: PASS (541 / 269)
+   * - ``dispatch_enabled``
+     - abc pdr
+     - none
+     - Cut at 900 s of wall clock (passed in an earlier run, 696 / 260). In
+       ``make formal-ci`` within a ``make ci``: PASS (467 / 227)
+   * - ``fetch_enabled``
+     - abc pdr
+     - none
+     - Cut at 900 s of wall clock (passed in an earlier run, 216 / 136). In
+       ``make formal-ci`` within a ``make ci``: PASS (578 / 308)
+   * - ``bmc_q3_r2``
+     - smtbmc bitwuzla
+     - 24 cycles
+     - PASS (211 / 91)
+   * - ``bmc_q2_r2``
+     - smtbmc bitwuzla
+     - 32 cycles
+     - Cut at 900 s of wall clock at step 30. In ``make formal-ci`` within a
+       ``make ci``: PASS (942 / 469)
+   * - ``bmc_q2_r4``
+     - smtbmc bitwuzla
+     - 40 cycles
+     - Cut at 900 s of wall clock at step 37. In ``make formal-ci`` within a
+       ``make ci``: PASS (1,258 / 663)
+   * - ``cover_q2_r2``
+     - smtbmc bitwuzla
+     - 46 cycles
+     - PASS (427 / 198)
+   * - ``cover_q2_r4``
+     - smtbmc bitwuzla
+     - 36 cycles
+     - PASS (68 / 32)
+   * - ``formal-bank-map``
+     - smtbmc yices
+     - none
+     - 10 of 10 tasks PASS (eight proofs, two covers)
    * - ``formal-route-prove``
      - abc pdr
      - none
-     - Every property passes (13 s)
+     - PASS
    * - ``formal-route-cover``
      - smtbmc bitwuzla
      - 12 cycles
-     - All three owners offering as the port takes a pass (cycle 2), a locator pass with
-       the other two offering (3) and an ev_kes pass ending while ev_loc offers (3), 13 s
+     - PASS. All three owners offering as the port takes a pass, a locator pass with
+       the other two offering, and an ev_kes pass ending while ev_loc offers.
    * - ``formal-wdma-bmc``
      - abc bmc3
      - 20 cycles
-     - Every property passes (209 s)
+     - PASS (288 / 98)
+   * - ``formal-wdma-data``
+     - abc bmc3
+     - 13 cycles
+     - PASS (254 / 97)
    * - ``formal-wdma-cover``
-     - smtbmc bitwuzla
+     - smtbmc yices
      - 20 cycles
-     - A record's AW after the acknowledgement (cycle 7) and an acknowledgement of a stop
-       with writes outstanding (9); the answer of a record taken after the
-       acknowledgement was not reached in the 17 minutes the run was watched
+     - PASS (82 / 43). The answer to a record taken after the acknowledgement is
+       reached at step 9.
 
-abc pdr did not decide the ev_wdma properties in 20 minutes (frame 11), so they are
+abc pdr did not decide the ev_wdma properties in 900 s (frame 10), so they stay
 bounded. A first run of ``record_answered`` failed at 16 cycles because a data write
 went to the open record's line, which led to the address split above.
 
@@ -1265,7 +1525,15 @@ shard overlaps the running job's, and an earlier one whose record is still on it
 way. The bursts are into the running job's shards and status array (three clean),
 from one shard into the next, without strobes, into an input shard, into the
 queued job's shard and status array, and into the earlier job's shard, and the
-check fails unless exactly the six faulty ones are flagged. That the top-level tests
+check fails unless exactly the six faulty ones are flagged.
+
+``tb-selftest`` also runs the write check on the memory's own traffic around a running
+job and a queued job that read a common line. A write into the running job's shard
+passes, a write into the queued job's shard while the running job has a read open is
+flagged, and so is a write outside every buffer. With each of the four write checks
+removed in turn from a copy of the testbench, ``tb-selftest`` failed.
+
+That the top-level tests
 can fail on a design fault is shown by the mutant runs (``make mutants``), which
 plant one-line faults in a copy of the RTL.
 
@@ -1281,14 +1549,11 @@ known-issues list.
 Not covered yet
 ---------------
 
-* The write check of the scoreboard is exercised on made-up bursts only (see Checks
+* The write check is shown to fire on made-up jobs in the self-test only (see Checks
   of the testbench).
-* The write check classifies a burst by its first strobed byte. It does not require
-  the strobes inside a shard to be contiguous. It finds the running job from the
-  first read of each job, so a queued job whose inputs share a line with the running
-  job's counts as started, and a write into its buffers is then not flagged. For the
-  same reason a job that shares inputs with a later one is not held to have ended
-  when the later one starts.
+* The write check classifies a burst by its first strobed byte and does not require
+  the strobes inside a shard to be contiguous. While no transfer is open, a write into
+  the job queued directly behind the last running one is taken as that job's start.
 * Write-out beats per cycle are printed by ``host_write_bursts`` and have no target.
 
 * The power tests read the clock enables, not the gated clocks, so a clock gate
@@ -1304,7 +1569,10 @@ Not covered yet
   ev_kes activity bit, which is also high while a command or a coefficient is offered
   to ev_kes. The 2,000 cycles in a row that they wait for make a solve certain, but
   they stop only two points of it, not every phase. The unit testbench of ev_kes
-  stops it in each phase.
+  stops it in each phase, and allows a pass request in the first cycle of a stop,
+  because ev_kes sees the stop through a register at its pass port. The stop-state tests find ev_seq's state through its probes
+  and stop each program in its states, except those given as missed under Stop-state
+  tests.
 * Beyond min(n - k, 256)/2 the suspects of VERIFY are checked against the model,
   which takes the failing columns in stripe order. A design that took them in
   another order would fail ``verify_bound`` there, though it might still meet the

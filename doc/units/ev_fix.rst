@@ -56,16 +56,17 @@ Forney pipeline
    * - Cycle
      - Action
    * - t
-     - The request arrives from ev_xform. For a write in ``FixForney`` mode,
-       ``forney_req_row_o`` carries the eight slot rows to ev_loc in the same
-       cycle (``forney_req_valid_o`` high).
+     - The request arrives from ev_xform and is registered. For a write in
+       ``FixForney`` mode the Forney request is registered with it.
    * - t + 1
-     - The request moves on.
+     - ``forney_req_row_o`` carries the eight slot rows to ev_loc
+       (``forney_req_valid_o`` high).
    * - t + 2
-     - ``forney_factor_i`` holds the eight factors, which are registered.
+     - The request moves on.
    * - t + 3
-     - Each symbol of an enabled slot of a ``FixForney`` write is multiplied by its
-       slot's registered factor and the result is registered.
+     - ``forney_factor_i`` holds the eight factors. Each symbol of an enabled slot
+       of a ``FixForney`` write is multiplied by its slot's factor and the result
+       is registered.
    * - t + 4
      - ``spad_req_valid_o`` and ``spad_req_o`` present the request to ev_spad.
 
@@ -81,14 +82,17 @@ after every change of B. The input ``bad_rows_i`` is kept so that the port list 
 as ev_top wires it, and only a simulation assertion reads it (a row outside B must
 get the factor one).
 
-The rows go to ev_loc straight from ev_xform's request register, and ev_loc returns
-the factors from its table read data two cycles later. ev_fix registers them as they
-arrive and multiplies in the next stage, so the multiply runs from ev_fix's own factor
-and request registers to ``spad_req_o`` (a field multiply and a 2-to-1 select), and
-the wires from ev_loc end at a register. This costs the fourth stage, a third copy of
-the request in flight. A request can enter every cycle. The data registers load only with a request, and a
-read keeps the previous write data on ``spad_req_o.wdata``, so the write data lines of
-ev_spad only toggle on writes. The pipeline holds 2 x LANES multipliers, 32 in the
+In the layout, a path that enters ev_fix's part at one port and leaves it at another
+has no share of the cycle, because the parts on either side use it all. The rows
+therefore leave ev_fix from its first request register, and ev_loc answers two cycles
+after ``forney_req_valid_o``, in the last stage. The factors go from the input straight
+into the multiply and a 2-to-1 select that end at ``spad_req_o``, which fits in the
+share of the cycle that a part has behind an input port. After synthesis,
+``make synth-part-fix`` leaves this path +656 ps of setup slack at the slow corner,
+the least in the part, and finds no path from one port of the part to another.
+Three copies of the request are in flight, and a request can enter every cycle. The
+data registers load only with a request, and a read keeps the previous write data on
+``spad_req_o.wdata``, so the write data lines of ev_spad only toggle on writes. The pipeline holds 2 x LANES multipliers, 32 in the
 default build.
 
 Omega check
@@ -168,10 +172,11 @@ Ports
      - Buffer-port request of ev_xform, observed only.
    * - ``forney_req_valid_o``, ``forney_req_row_o``
      - out
-     - Rows of the eight slots of a write in ``FixForney`` mode.
+     - Rows of the eight slots of a write in ``FixForney`` mode, registered, one
+       cycle after the request entered.
    * - ``forney_factor_i``
      - in
-     - Their factors from ev_loc, two cycles later.
+     - Their factors from ev_loc, two cycles after ``forney_req_valid_o``.
    * - ``bad_rows_i``
      - in
      - B, one bit per row. Read only by a simulation assertion.
@@ -194,8 +199,7 @@ Assertions
 ``cfg_i`` holds while ``busy_o`` is high, a Forney request comes only in
 ``FixForney`` mode, a scaled slot whose row is outside B gets the factor one, ``fail`` stays set and ``first_col`` never rises until
 ``clear_i``, ``first_col`` below all ones implies ``fail``, an output request has a
-known direction, and the Forney factors are known when they arrive and when the
-registered copy is used.
+known direction, and the Forney factors are known when they are used.
 
 Verification
 ------------
@@ -206,14 +210,14 @@ Each pass picks a mode, T = 2^r below 2^lg_n_max, f from 0 to T, ``col_from`` (z
 random, near the start and near the end of the tile), ``col_count`` (the tile width,
 or random in one pass of three), B (empty, full or random) and a
 Forney table that is random for the rows in B and one elsewhere, as ev_loc leaves it,
-which the testbench serves with the two-cycle latency and random data in every other
-cycle. The reference leaves rows outside B unchanged without using the table. Requests follow ev_xform's access shapes (three-layer,
+which the testbench serves two cycles after each Forney request, with random data in
+every other cycle. The reference leaves rows outside B unchanged without using the table. Requests follow ev_xform's access shapes (three-layer,
 two-layer, two-layer at 0, one-layer, copy) or scatter their slots at random, with
 random ``slot_en`` in one request of ten, random gaps, and buffer rows up to 2T so
 that rows at and above T occur. Buffer data is zero except at a few places. The
 reference expects each request exactly ``FixLatency`` cycles after it went in, with the
 Forney products from the reference model's ``ev_gf``, and checks the Forney request
-rows, ``busy_o`` (high with anything in flight, low once both pipelines are empty)
+and its rows one cycle after the request went in, ``busy_o`` (high with anything in flight, low once both pipelines are empty)
 and, in every cycle with ``busy_o`` low, ``result_o``. ``clear_i`` comes at the start
 of most passes and in mid-stream, once in 8 or once in 200 cycles.
 

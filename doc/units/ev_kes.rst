@@ -315,9 +315,10 @@ that is stopped from its first cycle, so no action starts and the solve ends as 
 ev_seq raises ``stop_i`` only while a solve is in progress, so this case does not
 arise at the top level. In a solve, the first cycle with ``stop_i`` high ends it:
 
-* No new action starts, and no pass request rises from that cycle on. A request
-  that was already up stays up until ``pass_ready_i``, as the handshake requires,
-  and the unit waits for that pass's ``pass_done_valid_i``.
+* No new action starts, and no pass request rises from the next cycle on. The pass
+  port sees the stop through a register, so a request can still rise in the first
+  cycle of the stop. A request that is up stays up until ``pass_ready_i``, as the
+  handshake requires, and the unit waits for that pass's ``pass_done_valid_i``.
 * An own sweep is dropped with everything in its pipeline, and an inversion in flight
   and the degree tracker run out (23 and 3 cycles at most).
 * The rest of the r_0 column is taken and dropped up to ``coef_last_i``, with
@@ -327,8 +328,10 @@ arise at the top level. In a solve, the first cycle with ``stop_i`` high ends it
 * Then ``done_valid_o`` pulses once with ``fail`` set, no t_i stream follows, and
   ``busy_o`` falls with it.
 
-``done_o.fail`` is also set when ``stop_i`` is high in the done cycle itself. A done
-without a fail comes before the t_i stream, and that stream always runs to its last
+``done_o`` comes from registers, so a stop that first rises in the done cycle is too
+late for that solve. The done keeps the solve's own ``fail``, and after a successful
+solve the t_i stream follows, as for a stop during the stream. ev_seq takes that
+stream into LocRoots in either case. A done without a fail comes before the t_i stream, and that stream always runs to its last
 coefficient, whatever ``stop_i`` does, with no second done. So every accepted command
 ends in exactly one ``done_valid_o``. ``done_valid_o`` comes at most 64 cycles after
 the latest of the rise of ``stop_i``, the done of the pass in flight and the column's
@@ -364,8 +367,10 @@ stage. Two paths needed changes:
   to match). The path now starts at that register. The packed request carries the
   store's constant tile width, so the bank array's word address is wiring instead of
   a shifter, and the packing map itself is two fold3 XOR levels.
-* ``stop_i`` to ``cmd_ready_o`` was combinational. The ready is now a register (see
-  Stop).
+* ``stop_i`` to ``cmd_ready_o``, ``pass_valid_o`` and ``done_o`` were combinational.
+  The ready is now a register, and the pass port and the done see the stop a cycle
+  late (see Stop). In the layout a path from one port of the unit's part to another
+  has no share of the cycle.
 
 The new leading-term and affine paths follow the same rule: every product has a
 stage of its own, and the XOR that follows a product goes into the next stage.
@@ -595,9 +600,9 @@ and the model decides which.
        for a grant that is held back 30 cycles (it must stay up). Each stopped
        solve must give exactly one done with a fail within 64 cycles of the latest
        of the stop, the pass in flight and the column, then no stream, not busy and
-       ready, and a normal solve follows it. The monitor fails a pass request that
-       rises while ``stop_i`` is high, a withdrawn request and a ready command
-       in the second cycle of a stop or later.
+       ready, and a normal solve follows it. The monitor fails a withdrawn request, and a pass
+       request that rises or a ready command in the second cycle of a stop or
+       later.
    * - ``perf``
      - T = 256 with 1, 16 and 128 errors, printed beside the model's count.
 

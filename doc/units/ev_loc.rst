@@ -163,6 +163,12 @@ rows of B in row order and then the constant 1.
    selected by the row bits), the product with Lambda_B'(omega_e), a six-stage
    inverter (four at m = 8), and the product with Dh_r.
 
+In the layout ``ev_loc_deriv`` and ``ev_loc_forney`` are parts of their own, and a path
+from one port of a part to another has no share of the cycle. Both engines therefore
+take their sizes, tiles and group mask into registers at their start, and form their
+accesses and their done from registers only. The controller holds these inputs for
+the whole step, which an assertion in each engine checks.
+
 For example, with (16, 8) and B = {0, 1, ..., 7} (f = 8 = 2^3, so c = 1 and L = 3),
 formation builds two nodes of four leaves on V_3, the root product writes their
 products as rows 0 to 7, s_3(v_3) as row 8 and zeros in rows 9 to 15, and an IFFT of
@@ -454,7 +460,9 @@ Assertions
    * - engines
      - No start while active. ``ev_loc_roots``: the mark holds until taken, no mark
        after a failed check. ``ev_loc_forney``: no zero denominator for a row in B, no
-       walk or fill started during the fill, no factor written during it.
+       walk or fill started during the fill, no factor written during it, read tile
+       and group mask stable during the walk. ``ev_loc_deriv``: sizes and tiles
+       stable during the step.
        ``ev_loc_fill``: no more coefficients than the tile holds.
 
 Verification

@@ -117,7 +117,7 @@ Job flow
      - ``job_end_valid_o`` until ev_csr takes it, then ``IDLE``.
 
 The abort input is a level that ev_csr holds until it has taken the job end. It is
-looked at only in ``POINTERS`` and ``RUN``. Once the data work has finished
+looked at only in ``POINTERS``, ``COUNT`` and ``RUN``. Once the data work has finished
 normally, an abort no longer changes the outcome, which the host interface allows
 (the record then carries the job's own status). A job that has already stopped on
 an error keeps its error status.
@@ -627,13 +627,13 @@ cycles of memory latency. Cycle numbers are approximate and assume ev_xform need
 That is 983,040 data symbols in about 395,000 cycles, 4.9 symbols per cycle
 against the ideal of 5.0, provided ev_wdma drains the write-out at the pass rate.
 The unit testbench's ``perf`` run models ev_xform's pass time in the same way and
-ends the job in 398,108 cycles, 4.94 symbols per cycle.
+ends the job in 398,094 cycles, 4.94 symbols per cycle.
 
 The proviso matters. With one write burst per row beat, 32 writes in flight and 300
 to 400 cycles until each B response, ev_wdma takes 0.08 to 0.11 beats per cycle,
 against the third of a beat per cycle that the write-out pass produces. The 2,048
 beats of a tile's parity then hold the array for about 20,000 cycles instead of 6,144.
-The second ``perf`` run models that drain and ends the job in 430,637 cycles, 4.57
+The second ``perf`` run models that drain and ends the job in 430,614 cycles, 4.57
 symbols per cycle. ev_top therefore has ev_xform send the beats of one row in runs of
 ``XformRunBeats`` (32) and ev_wdma write each run as one burst. ``tb-test-encode_perf``
 measures 4.914 data symbols per cycle with the runs (800,237 cycles for two stripes),
@@ -847,6 +847,13 @@ command of a job, and each command is compared with it as it is issued. The mode
 add random ready backpressure and done latencies, inject read and write errors at
 chosen list indices, cancel commands on ``job_stop_o`` as the DMA units do, and check
 the ownership and ordering rules above at every command.
+
+The ev_xform model keeps ev_xform's pass handshake. Its ready is high only while no
+pass is in flight, so it is low in the cycle of ``pass_done_valid`` and a new pass
+is taken one cycle later at the earliest. It is also low in the first cycle after
+reset. The ev_seq_route checker (``ev_seq_route_props``) is bound into this
+testbench as it is into tb_top, so its neighbour rules and its ownership rules
+for the pass and buffer ports are checked on every unit test.
 
 The ``perf`` run is the one exception to random timing. ev_rdma returns each load
 after 300 to 400 cycles plus one cycle per beat, every ready is high, and a pass

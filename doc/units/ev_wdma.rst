@@ -18,15 +18,16 @@ Structure
      - Contents
    * - ``ev_wdma``
      - Unit top. Job context, the four command slots with their in-order
-       ``write_done``, B collection, the completion response, ``data_written_o``
-       and ``idle_o``.
+       ``write_done``, the completion record register, the burst FIFO in front of the
+       issue stage, B collection, the completion response, ``data_written_o`` and
+       ``idle_o``.
    * - ``ev_wdma_front``
      - Command front end: intake of ev_xform beats and status beats, the row
        generator of scratchpad and zero-row commands, the pointer lookup, and the
-       scratchpad reads.
+       scratchpad reads with their data FIFO.
    * - ``ev_wdma_addr``
-     - Destination address and byte enables of each row beat, then the rotation,
-       the strobes and the burst shape.
+     - Skid register, destination address and byte enables of each row beat, then the
+       rotation, the strobes and the burst shape.
    * - ``ev_wdma_issue``
      - AW register, the W FIFO, and ID allocation with the ID context table in the
        shared ``ev_id_ctx``.
@@ -106,7 +107,8 @@ beats may come in any order. ev_top sets 32 at the default build, the widest blo
 window of ev_xform's transposer, which sends every row of a block as back-to-back
 groups (see the ev_xform section, Write stream).
 
-The issue stage waits for a free ID and for room in the W FIFO, then loads the AW
+Bursts wait in a two-entry FIFO in front of the issue stage. The issue stage waits for
+a free ID and for room in the W FIFO, then loads the AW
 register, records the ID's command slot and list index, and pushes the burst's W
 beats into the W FIFO in AW order. W beats go out as soon as they are in the FIFO,
 which AXI4 allows before the AW handshake. The AW of a run's burst is loaded with
@@ -124,13 +126,17 @@ Stop and errors
 
 ``job_stop_i`` cancels every WriteRows and WriteZeroRows command accepted up to and
 including that cycle. Their remaining row beats are dropped in every stage, and no
-AW of theirs is loaded after the cycle of the stop. Bursts already started send all
+AW of theirs is loaded after the cycle of the stop. The stages learn of the stop from
+the cancel flag of the command's slot, a register set by the stop, so an AW can still
+be loaded in the cycle of the stop itself. That burst counts as started like any other
+and keeps ``idle_o`` low until its B. Bursts already started send all
 of their beats and their B responses are collected. When a run is cut by a stop, the
 address stage sends its remaining lines with no strobes, so a burst that was open
 gets its beats without waiting for data that will not come, and the issue stage drops
 the lines of every burst that has not been started. A cancelled command leaves its
-slot without a ``write_done`` once its last B has returned, also when it would have
-ended in the cycle of the stop. WriteStatus commands and
+slot without a ``write_done`` once its last B has returned. A command that ends in the
+cycle of the stop has had all of its B responses and gives its ``write_done`` as usual.
+WriteStatus commands and
 the completion record are never cancelled, and commands accepted after the stop run
 normally.
 
@@ -146,8 +152,11 @@ itself. ev_seq stops the job and still writes the status array.
 
 ``data_written_o`` rises with the first AW of a WriteRows or WriteZeroRows command
 and stays high until the next ``job_start_i``. ``idle_o`` is high when no command is
-queued or executing, no ID is busy, the W FIFO is empty and no scratchpad read is
-out. It is an AND of state registers and no ``write_done`` follows its rise.
+queued or executing, no completion record is held or outstanding, no ID is busy, the
+burst and W FIFOs are empty and no scratchpad read is out. It is an AND of state
+registers and no ``write_done`` follows its rise. The busy flag of ``ev_wdma_addr``
+enters it through a register that is also set by an item handshake into that module,
+so ``idle_o`` rises one cycle after the address stages empty.
 
 Pipeline
 --------
@@ -167,18 +176,23 @@ For one ev_xform beat:
      - Pointer lookup request, once the second stage is empty, for the first beat of
        a group. Column byte offset and bytes left in the shard.
    * - 2
-     - Lookup response, used in the cycle it arrives. The row beat enters the
-       address stage.
+     - Lookup response, registered in the second stage.
    * - 3
-     - Address: shard address plus column offset, byte enables.
+     - The row beat leaves the front end into ``ev_wdma_addr``.
    * - 4
-     - Realign: rotation, strobes of both lines, burst shape.
+     - Address: shard address plus column offset, byte enables.
    * - 5
+     - Realign: rotation, strobes of both lines, burst shape. The burst enters the
+       burst FIFO.
+   * - 6
      - AW register loaded and first W beat pushed. A second beat or burst takes
        the next cycle.
 
-A beat with a lookup takes two cycles in the lookup stage, because a lookup is only
-raised into an empty second stage (so that a raised request never drops). A later beat
+A beat with a lookup takes three cycles in the lookup stages, because a lookup is only
+raised into an empty second stage (so that a raised request never drops) and the
+response is registered before the beat leaves. The row expander of generated rows
+takes the response in the cycle it arrives, since it goes into the expander's
+registers only. A later beat
 of a group needs no lookup and moves into the second stage in the cycle that the item
 before it leaves, so a group passes at one beat per cycle. The issue stage needs one
 cycle per burst, and the bursts in flight are bounded by the 32 IDs.
@@ -193,6 +207,45 @@ is held waits there and goes into the first stage in the next cycle in which it 
 free. In a stream the first stage is still loaded in every free cycle, so a group
 still passes at one beat per cycle.
 
+The layout cuts a part at the ports of ``ev_wdma`` and another at those of
+``ev_wdma_addr``, and each side of a cut has 45 % of the cycle. A path that enters a
+part and leaves it again with no flop has no share at all, so every output of both
+modules comes from registers or passes through one first:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Path
+     - Register
+   * - Scratchpad read data to the row beat
+     - Read-data FIFO of two entries. ``spad_rd_rsp_ready_o`` is its not-full flag.
+   * - Pointer response to a row beat that leaves directly
+     - The second stage keeps the address and the beat leaves in the next cycle.
+   * - Completion request to the row beat and to ``spad_rd_rsp_ready_o``
+     - Completion record register. ``cpl_req_ready_o`` depends only on the record state.
+   * - Item ready of ``ev_wdma_addr`` back to the front end and its readys
+     - Skid register of ``ev_wdma_addr``, ``item_ready_o`` is its empty flag.
+   * - Burst ready of the issue stage, from the burst and the AXI readys, to
+       ``ev_wdma_addr``
+     - Burst FIFO of two entries, whose not-full flag is the burst ready.
+   * - Busy flag of ``ev_wdma_addr`` to ``idle_o`` and to the slot retire
+     - Busy register in ``ev_wdma``.
+   * - ``job_stop_i`` to ``write_done_valid_o`` and through the cancel check of the
+       issue stage
+     - Cancel flags of the slots. The stop no longer reaches the issue stage or
+       ``write_done_valid_o`` directly.
+
+We checked the RTL for what is left with Yosys, cutting both parts as the layout does
+and following every output back to the inputs with flops as the only stops. Only the
+clock and reset that ``ev_wdma`` passes on to ``ev_wdma_addr`` remain.
+
+Every FIFO and skid register lets an item through in each cycle, so none of them
+sets the rate. The pipeline is two cycles longer, though, and a beat with a lookup
+waits one cycle more, which cost up to 2 % in the rate tests below. The tag FIFO has five
+entries, one more than before, because read tags now stay one cycle longer while the
+data waits in its FIFO.
+
 .. list-table::
    :header-rows: 1
    :widths: 50 50
@@ -204,12 +257,13 @@ still passes at one beat per cycle.
      - 0.088 row beats per cycle, 32 writes in flight, 1.9 beats per burst
    * - The same with groups of eight beats per row, ``XformRunBeats`` = 8
        (``wdma-unit-runs-rate``)
-     - 0.560 row beats per cycle, 32 writes in flight, 7.9 beats per burst, 256
-       lookups for 2,048 beats (0.416 and one lookup per beat before)
+     - 0.556 row beats per cycle, 32 writes in flight, 7.9 beats per burst, 256
+       lookups for 2,048 beats (0.416 with one lookup per beat, and 0.560 before
+       the port-to-port registers)
    * - The same with groups of 64 beats, a whole row of 32 beats per group
        (``wdma-unit-runs64-rate``)
-     - 0.824 row beats per cycle, 19 writes in flight, 21.8 beats per burst, 64
-       lookups for 2,048 beats
+     - 0.806 row beats per cycle, 20 writes in flight, 21.8 beats per burst, 64
+       lookups for 2,048 beats (0.824 before the port-to-port registers)
 
 With one row beat per burst the write-out rate is set by 32 bursts per memory
 latency. With groups of eight beats the bursts are longer but still bounded by the
@@ -218,10 +272,10 @@ no longer the limit. The unit test's pointer port is ready 80 % of the time, whi
 costs one cycle per missed lookup.
 
 At the top level with ev_top's ``XformRunBeats`` = 32, ``make tb-test-host_write_out``
-gives 0.518 write-out beats per cycle while the write-out runs, against 0.198 with single
-beats, and RECOVER (4096, 2048) with 4 KiB shards, whose rows come from the scratchpad,
-takes 6,123,109 cycles in ``make tb-test-recover_perf`` (6,136,889 before), 1.058 times
-its bound.
+gives 0.519 write-out beats per cycle while the write-out runs (0.518 before the
+port-to-port registers), against 0.198 with single beats, and RECOVER (4096, 2048) with 4 KiB shards, whose rows come from the scratchpad,
+takes 6,127,617 cycles in ``make tb-test-recover_perf``, 1.059 times its bound
+(6,123,109 before the port-to-port registers, 6,136,889 before the runs of beats).
 
 Storage
 -------
@@ -243,13 +297,25 @@ Storage
      - 4 entries
      - flops
    * - Scratchpad read tags
-     - 4 entries
+     - 5 x 223 bits
      - ``ev_fifo``
+   * - Scratchpad read data
+     - 2 x 512 bits
+     - ``ev_fifo``
+   * - Burst FIFO in front of the issue stage
+     - 2 x 732 bits
+     - ``ev_fifo``
+   * - Completion record
+     - 192 bits
+     - flops
    * - Address and list index of the last lookup, for the rest of its run
      - 64 + 16 bits
      - flops
    * - Skid register in front of the first stage
      - one item, 651 bits
+     - flops
+   * - Skid register of ``ev_wdma_addr``
+     - one placed beat, 695 bits
      - flops
 
 Ports
@@ -288,7 +354,8 @@ Ports
      - Status array stream from ev_seq (``status_beat_t``).
    * - ``cpl_req_valid_i``, ``cpl_req_ready_o``, ``cpl_req_i``
      - in, out, in
-     - Completion record write from ev_csr (``cpl_write_req_t``). One at a time.
+     - Completion record write from ev_csr (``cpl_write_req_t``). One at a time,
+       taken into a register.
    * - ``cpl_rsp_valid_o``, ``cpl_rsp_ready_i``, ``cpl_rsp_o``
      - out, in, out
      - Completion write result after its B (``cpl_write_rsp_t``).
@@ -326,11 +393,22 @@ Each module ends with its concurrent assertions. Together they check that:
   handshake, and the command and completion inputs are held the same way;
 * an AW never takes a busy ID, every B belongs to a busy ID, a completion B comes
   only while a record is outstanding, and at most ``max_writes`` IDs are busy;
-* the W FIFO and the tag FIFO never overflow, and the two strobes of a row beat
-  never share a byte;
+* the W FIFO and the tag FIFO never overflow, a skid register holds an item only
+  behind a full stage, and the two strobes of a row beat never share a byte;
 * a pointer response and scratchpad read data arrive only when a request waits
   for them;
-* no AW of a cancelled command is loaded, neither in the cycle of the stop nor
-  after it;
+* no AW of a cancelled command is loaded after the cycle of the stop;
 * a slot count stays in range and ``write_done`` never fires while ``idle_o`` is
   high.
+
+The stop checker of the proofs (``ev_wdma_props``) is bound into every simulation
+build of the unit as well. It reads only the unit's ports. From the acknowledgement
+of a stop (the first idle cycle after it) until the next job or status-array
+command, it allows one AW and one W beat per completion record and no other write.
+For every record it checks that the record's W beat carries the 16 record bytes at
+the record's offset in the line with exactly their strobes, that the answer comes
+after that beat and the record's B, and that no second record is taken before the
+answer. The unit test ``stop`` ends with four stops taken while data writes are still
+queued, with no status-array command after them and with completion records running.
+The test fails unless the checker's watch is seen to start and at least one record is
+answered after the acknowledgement.

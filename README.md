@@ -28,7 +28,7 @@ shards, n - k a power of two and k/n of at least 0.5.
 | Eight rings, weighted round-robin, completion ring, interrupt coalescing, abort | built, tested |
 | Descriptor validation, read and write errors, fetch errors, reset in traffic | built, tested |
 | Clock enable per unit, idle gating, Q-channel quiesce with retention, wake on doorbell | built (ev_pwr, QREQn through a two-flop synchronizer), tested at the top level with the clock stopped, every handshake count checked exactly |
-| m = 8 and 16, 4 to 32 lanes, maximum lg n 6 to 12 | ENCODE, DELTA, VERIFY, RECOVER, REPAIR and descriptor validation pass at the three points of `sweep-ci`; `make sweep` runs them at all 36 points, where only ENCODE and descriptor validation have been run |
+| m = 8 and 16, 4 to 32 lanes, maximum lg n 6 to 12 | ENCODE, DELTA, VERIFY, RECOVER, REPAIR and descriptor validation pass at the three points of `sweep-ci`. Of the 36 points of `make sweep`, the 11 with m = 8, or with m = 16, 4 lanes and lg n 6 to 8, pass all six runs, m = 16, 4 lanes, lg n 9 passes the three it ran, and 24 points have not been run |
 
 The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -46,8 +46,8 @@ The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 | Idle clock gating and quiesce | enables low 64 cycles after idle, quiesce accepted within 256 cycles | every enable low 64 cycles after the last unit activity, which is the last write response; idle quiesce accepted after 11 cycles | `make tb-test-power_idle_gating`, `make tb-test-power_quiesce` |
 | Small-job throughput: ENCODE (16, 8), 64-byte shards, rung back to back | reported, no target | 4.57 jobs per 1,000 cycles on one queue and 4.58 on eight queues with near memory (2 to 12 cycles); 0.60 and 0.59 with memory latency 300 to 400 cycles | `make tb-test-host_small_jobs` |
 | Parity write-out of ENCODE (1024, 960), 4 KiB shards | reported, no target | one 32-beat burst per tile row (mean 32.00 beats); 0.356 write beats per cycle during write-out | `make tb-test-host_write_bursts` |
-| Line and branch coverage of the unit and top-level tests | 90 % per unit and for the whole block, every cover point hit | whole block 95.5 % of lines and 97.3 % of branches; every unit at 90 % or more but ev_seq's lines (89.1 %); 57 of 63 cover points hit (the misses are listed) | `make coverage` |
-| Clock, full-size design after synthesis, ASAP7 | 360 MHz | not measured on the current design: `make synth`, now module by module, was killed for lack of memory after 90 minutes in one attempt, and a second had not finished; per unit after synthesis on the current RTL, slow corner, no wire model: ev_fix +931 ps, ev_kes +970 ps, ev_xform +1,319 ps, ev_wdma +44 ps setup slack, hold met at the fast corner | `make synth`, `make synth-unit-fix`, `make synth-unit-kes`, `make synth-unit-xform`, `make synth-unit-wdma` |
+| Line and branch coverage of the unit and top-level tests | 90 % per unit and for the whole block, every cover point hit | whole block 95.4 % of lines and 96.0 % of branches, every unit at 90 % or more; 62 of 63 cover points hit (`invalid_lg_n_c` cannot be reached in the default build); from the 94 runs of one `make ci`, which stopped before the `sweep-ci` runs | `make coverage` |
+| Clock, full-size design after synthesis, ASAP7 | 360 MHz | not measured: `make synth` synthesized the whole default build (799,764 cells, on the RTL before the registered port-to-port paths), but its timing step, whose buffering pass took an hour for its first iteration, did not finish; per unit after synthesis, slow corner, no wire model: ev_wdma +512 ps, ev_csr +954 ps, ev_twid +1,441 ps, ev_pwr +834 ps setup slack on the current RTL, ev_fix and ev_loc's Forney part +656 and +689 ps as parts, ev_kes +970 ps and ev_xform +1,319 ps on older RTL, hold met at the fast corner | `make synth`, `make synth-unit-wdma`, `make synth-unit-csr`, `make synth-unit-twid`, `make synth-unit-pwr`, `make synth-part-fix`, `make synth-part-loc_forney`, `make synth-unit-kes`, `make synth-unit-xform` |
 | Layout through the OpenROAD flow | every part routed, no DRC, no negative slack at both corners | one of 22 parts routed and passing, on older RTL: twid, 4,932 cells, no DRC error, +1,614 ps setup and +50 ps hold worst over both corners; fix routed with no DRC error and +1,932 ps register to register, but fails setup by 158 ps on a port-to-port path; loc_forney and seq did not finish; paths through a part without a flop failed by 54 to 616 ps under the earlier 50 % cut budget | `make pnr`, `make pnr-part-twid`, `make pnr-report` |
 
 The synthesis figures use an ideal clock and no wire model (see
@@ -72,8 +72,8 @@ block. The register header for software is `sw/ev_regs.h`. The specification is 
 | `make elab` | Yosys elaboration of both builds: no unintended latch, loop, undriven or multiply driven net |
 | `make -j8 mutants` | deliberate one-line RTL faults (test bugs planted in a copy of the tree), each run against the test that must catch it |
 | `make coverage` | runs `make test` with line, branch and cover-point collection and reports each unit and the whole block against 90 %; a shortfall fails unless `dv/cov/known_shortfalls.txt` lists it |
-| `make formal-ci` | the SymbiYosys proofs that close in minutes: bank map, ev_seq_route ownership, the ev_wdma stop proof (bounded), and ten ring tasks |
-| `make formal` | every SymbiYosys proof, the long ring tasks and the ev_wdma cover included (not in CI) |
+| `make formal` | every SymbiYosys proof: bank map, ev_seq_route ownership, the ev_wdma stop proof (bounded at 20 cycles, record data at 13) and its cover, and every ring task |
+| `make formal-ci` | the same proofs, eight at a time with the longest first, each with a CPU-time limit; a failed, undecided or timed-out task fails it |
 | `make sweep` | top-level ENCODE, DELTA, VERIFY, RECOVER, REPAIR and descriptor validation on random stripes sized to the build, at every point of m in {8, 16}, lanes in {4, 8, 16, 32} and maximum lg n 6 to 12 (6 to 7 for m = 8); `make test` runs the subset `sweep-ci`: m = 8 with 4 lanes and lg n 7, m = 16 with 32 lanes and lg n 9, m = 16 with 8 lanes and lg n 6 |
 | `make synth`, `make pnr` | synthesis of the default build module by module, and the layout build laid out part by part through the OpenROAD flow on ASAP7, outside CI |
 | `make gate`, `make gate-reset` | the synthesized netlist in one ENCODE and one RECOVER top-level test (Verilator), and its exit from reset from X (Icarus); `GATE_BUILD=layout` takes the layout build's netlist from `make synth-layout`; outside CI |
