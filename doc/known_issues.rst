@@ -270,11 +270,6 @@ Weaknesses found by review
        top-level run plants an engine write into a queued job. The scoreboard's
        started flag, used for replaced slots and at the abort acknowledgement, still
        marks every job that reads a shared line.
-   * - Zero-tile cover property
-     - ``zero_after_nonzero_c`` takes a tile as nonzero from ev_seq's ``load_done``
-       report, which says not-all-zero for the first load of every job even when every
-       data shard is zero. It therefore also fires on all-zero stripes. It has not been
-       rewritten the way ``zero_stripe_c`` was.
    * - Constant tables and flop arrays
      - ev_kes's s_r table is exactly 4,096 bits, the flow's memory limit. A scan of the
        flops of the current RTL finds three registers of 4,096 bits in the default

@@ -219,7 +219,6 @@ module ev_cover_points #(
   logic job_active = '0;
   logic [QueueWidth-1:0] job_queue;
   logic job_legal;
-  logic job_nonzero;
   logic zero_after_nonzero = '0;
   logic [NumQueues-1:0] abort_start;
   logic [NumQueues-1:0] prefetched;
@@ -276,18 +275,17 @@ module ev_cover_points #(
       if (dispatch) begin
         job_seq <= job_seq + 1;
         list_base <= desc.ptr_list_addr;
+        job_shard_bytes <= AxiAddrWidth'(desc.shard_bytes);
         list_end <= desc.ptr_list_addr + AxiAddrWidth'(desc.n) * 8;
         job_active <= 1'b1;
         job_queue <= job.queue;
         job_legal <= !bad_any;
-        job_nonzero <= 1'b0;
       end else if (job_done) begin
         job_active <= 1'b0;
       end
-      if (load_done_valid) begin
-        if (!load_all_zero) job_nonzero <= 1'b1;
-        if (load_all_zero && job_nonzero) zero_after_nonzero <= 1'b1;
-      end
+      // ev_seq reports the first load of a job as nonzero even when it is all zero, so a
+      // nonzero chunk before this one is taken from the job's read data instead
+      if (load_done_valid && load_all_zero && job_read_nonzero) zero_after_nonzero <= 1'b1;
     end
   end
 
@@ -316,12 +314,39 @@ module ev_cover_points #(
   bit write_splits[bit [AxiAddrWidth-1:0]];
   logic read_start_unaligned = '0;
   logic write_start_unaligned = '0;
-  // Shard data read by the running job, all zero so far. Whole beats are compared, so a
-  // stripe counts as zero only when its shards fill their lines.
+  // Shard data read by the running job, all zero so far. Only the bytes inside the job's
+  // shards are compared: a line that a shard covers in part has its byte mask here, taken
+  // from the pointer list, and any other line read for the job lies inside one shard.
+  logic [63:0] part_lines[bit [AxiAddrWidth-1:0]];
+  logic [AxiAddrWidth-1:0] job_shard_bytes;
   logic job_read_data = '0;
   logic job_read_nonzero = '0;
   logic ar_page_split = '0;
   logic aw_page_split = '0;
+
+  function automatic void mark_shard_lines(logic [AxiAddrWidth-1:0] start);
+    logic [AxiAddrWidth-1:0] last = start + job_shard_bytes - 1;
+    logic [AxiAddrWidth-1:0] first_line = start >> LineShift;
+    logic [AxiAddrWidth-1:0] last_line = last >> LineShift;
+    int unsigned first_byte = int'(start[LineShift-1:0]);
+    int unsigned last_byte = int'(last[LineShift-1:0]);
+    logic [63:0] mask;
+    if (job_shard_bytes == 0) return;
+    if (first_line == last_line) begin
+      mask = '0;
+      for (int unsigned b = first_byte; b <= last_byte; b++) mask[b] = 1'b1;
+      part_lines[first_line] = (part_lines.exists(first_line) ? part_lines[first_line] : '0) | mask;
+      return;
+    end
+    if (first_byte != 0) begin
+      mask = '1 << first_byte;
+      part_lines[first_line] = (part_lines.exists(first_line) ? part_lines[first_line] : '0) | mask;
+    end
+    if (last_byte != AxiBeatBytes - 1) begin
+      mask = '1 >> (AxiBeatBytes - 1 - last_byte);
+      part_lines[last_line] = (part_lines.exists(last_line) ? part_lines[last_line] : '0) | mask;
+    end
+  endfunction
 
   always @(posedge clk) begin
     int unsigned reads_now;
@@ -330,6 +355,7 @@ module ev_cover_points #(
     logic [AxiAddrWidth-1:0] word_addr;
     logic [63:0] entry;
     logic [AxiAddrWidth-1:0] first_line;
+    logic [63:0] line_mask;
     read_start_unaligned <= 1'b0;
     write_start_unaligned <= 1'b0;
     ar_page_split <= 1'b0;
@@ -338,6 +364,7 @@ module ev_cover_points #(
       foreach (read_bursts[i]) read_bursts[i].delete();
       foreach (write_bursts[i]) write_bursts[i].delete();
       unaligned_starts.delete();
+      part_lines.delete();
       read_splits.delete();
       write_splits.delete();
       seq_seen <= job_seq;
@@ -355,6 +382,7 @@ module ev_cover_points #(
         job_read_data <= 1'b0;
         job_read_nonzero <= 1'b0;
         unaligned_starts.delete();
+        part_lines.delete();
         read_splits.delete();
         write_splits.delete();
       end
@@ -366,14 +394,19 @@ module ev_cover_points #(
         if (burst.of_job && burst.seq == job_seq &&
             (word_addr + AxiBeatBytes <= list_base || word_addr >= list_end)) begin
           job_read_data <= 1'b1;
-          if (axi_rsp.r.data != '0) job_read_nonzero <= 1'b1;
+          line_mask = part_lines.exists(word_addr >> LineShift) ? part_lines[word_addr>>LineShift] :
+              '1;
+          for (int b = 0; b < AxiBeatBytes; b++) begin
+            if (line_mask[b] && axi_rsp.r.data[8*b+:8] != '0) job_read_nonzero <= 1'b1;
+          end
         end
         for (int w = 0; w < WordsPerBeat; w++) begin
           word_addr = ((burst.line + AxiAddrWidth'(burst.beat)) << LineShift) + AxiAddrWidth'(8 * w);
           entry = axi_rsp.r.data[64*w+:64];
           if (burst.of_job && burst.seq == job_seq && word_addr >= list_base &&
-              word_addr < list_end && entry[LineShift-1:1] != '0) begin
-            unaligned_starts[entry>>LineShift] = 1'b1;
+              word_addr < list_end) begin
+            if (entry[LineShift-1:1] != '0) unaligned_starts[entry>>LineShift] = 1'b1;
+            mark_shard_lines({entry[AxiAddrWidth-1:1], 1'b0});
           end
         end
         burst.beat++;
