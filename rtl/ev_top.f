@@ -24,6 +24,7 @@ rtl/rdma/ev_rdma_wrmux.sv
 rtl/rdma/ev_rdma_ptab.sv
 rtl/rdma/ev_rdma.sv
 rtl/wdma/ev_wdma_pkg.sv
+rtl/wdma/ev_wdma_rows.sv
 rtl/wdma/ev_wdma_front.sv
 rtl/wdma/ev_wdma_addr.sv
 rtl/wdma/ev_wdma_issue.sv

@@ -22,9 +22,14 @@ Structure
        issue stage, B collection, the completion response, ``data_written_o`` and
        ``idle_o``.
    * - ``ev_wdma_front``
-     - Command front end: intake of ev_xform beats and status beats, the row
-       generator of scratchpad and zero-row commands, the pointer lookup, and the
-       scratchpad reads with their data FIFO.
+     - Command front end: the head command, intake of ev_xform beats and status
+       beats through the skid register, the two pointer lookup stages, and the output
+       that chooses among ev_xform and status items, generated row items and
+       scratchpad items and keeps an open run on its source.
+   * - ``ev_wdma_rows``
+     - Placed inside ``ev_wdma_front``. The row expander of scratchpad and zero-row
+       commands, which turns a looked-up row into one item per beat, the scratchpad
+       reads with their tag FIFO and read-data FIFO, and the join of tags and data.
    * - ``ev_wdma_addr``
      - Skid register, destination address and byte enables of each row beat, then the
        rotation, the strobes and the burst shape.

@@ -23,7 +23,8 @@ cover: smtbmc yices
 [script]
 read_slang --ignore-assertions -DSYNTHESIS -DEV_TB_CFG_LAYOUT -Irtl/pkg -Idv/unit/rdma \
   rtl/pkg/ev_pkg.sv rtl/common/ev_fifo.sv rtl/common/ev_id_ctx.sv rtl/wdma/ev_wdma_pkg.sv \
-  rtl/wdma/ev_wdma_front.sv rtl/wdma/ev_wdma_addr.sv rtl/wdma/ev_wdma_issue.sv rtl/wdma/ev_wdma.sv \
+  rtl/wdma/ev_wdma_rows.sv rtl/wdma/ev_wdma_front.sv rtl/wdma/ev_wdma_addr.sv \
+  rtl/wdma/ev_wdma_issue.sv rtl/wdma/ev_wdma.sv \
   dv/unit/rdma/ev_dma_tb_pkg.sv dv/unit/wdma/ev_wdma_lint.sv --top ev_wdma_lint
 read_slang -DFORMAL -DSYNTHESIS -DEV_TB_CFG_LAYOUT -Irtl/pkg -Idv/unit/rdma \
   rtl/pkg/ev_pkg.sv dv/unit/rdma/ev_dma_tb_pkg.sv dv/formal/wdma/ev_wdma_props.sv \
