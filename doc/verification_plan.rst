@@ -170,7 +170,7 @@ Design review findings are named by their failing case. Shapes are written (n, k
        of 16,384 columns and a short second one, so the second tile's reads overlap
        the first tile's parity writes. One queue is aborted while reads and writes
        are in flight, then all eight at once. The jobs not started must run after
-       re-enabling.
+       re-enabling, and at least one job must have completed ABORTED.
      - late read beat after abort; reset or abort with all eight queues in flight
    * - ``abort_prefetched``
      - A long job runs while the next slot is buffered. After the abort is
@@ -379,7 +379,9 @@ Decode-job tests
 Every DELTA, VERIFY, RECOVER and REPAIR test reads ``JOBS`` first. When the build
 does not run the job type, each of its descriptors must complete INVALID with no
 traffic, and the PASS line says so, for example ``PASS recover (RECOVER not built,
-JOBS 0x02: INVALID with no traffic checked)``. When the bit is set, the same
+JOBS 0x02: INVALID with no traffic checked)``. Every build of this project runs all
+five types, so the host set-up of every test fails when ``JOBS`` reads anything but
+0x3E, and that branch cannot pass a test on its own. When the bit is set, the same
 descriptors run and the checks below apply on top of the common ones. The model
 makes every stripe a codeword before the job is submitted, erased shards hold
 random bytes, and bad shards are picked at random unless a row says otherwise.

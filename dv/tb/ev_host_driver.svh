@@ -153,8 +153,12 @@ class ev_host_driver;
                        model.max_lg_n
                        ));
     end
+    // Every build runs all five job types. The model still follows the register, so
+    // that a wrong value also shows which descriptors then complete INVALID.
     read_reg(RegJobs, value);
-    if (value != model.jobs_built) ev_tb_log::info(name, $sformatf("JOBS reads 0x%02h", value));
+    if (value != JobsFullBuild) begin
+      ev_tb_log::error(name, $sformatf("JOBS reads 0x%02h, expected 0x%02h", value, JobsFullBuild));
+    end
     model.jobs_built = value;
 
     mem.fill_zero(cq_base, ev_pkg::CplBytes << cq_lg);

@@ -287,6 +287,7 @@ class ev_test_abort_busy extends ev_test_base;
   virtual task body();
     ev_job victim;
     longint unsigned ack;
+    int unsigned aborted;
     host.setup();
 
     // Two chunks per tile and a short second tile, so that the second tile's
@@ -324,6 +325,12 @@ class ev_test_abort_busy extends ev_test_base;
       foreach (sb.pending[q][i]) sb.pending[q][i].prediction.alternatives.delete();
     for (int q = 0; q < ev_pkg::NumQueues; q++) host.enable_queue(q);
     host.wait_done(budget);
+
+    // Both aborts come while a job moves data, so at least one job must have
+    // stopped, or the test has not reached what it is for
+    aborted = 0;
+    foreach (sb.completed[i]) aborted += sb.completed[i].seen_status == ev_pkg::CplAborted;
+    if (aborted == 0) ev_tb_log::error(name, "no job completed ABORTED");
   endtask
 endclass
 
