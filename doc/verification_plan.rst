@@ -244,6 +244,33 @@ Design review findings are named by their failing case. Shapes are written (n, k
      - Two long jobs per queue, reset with every queue loaded and traffic in flight.
        The reset values are checked, then two jobs per queue run to completion.
      -
+   * - ``mixed_random``
+     - All five job types on all eight rings at once, 48 jobs by default. Each seed
+       draws its own job-type weights, ring sizes, queue weights (0 to 7), a
+       completion ring of 4 to 64 entries, coalescing counts of 0 to 6 with or
+       without a timeout, and interrupt enables. Most codes have up to 64 shards,
+       some up to 512 and a few up to 4,096 (REPAIR up to n - k = 256), with every
+       n - k allowed. Shards hold 1 to 4,100 symbols (at most 12 above n = 512) and
+       sit on the 64-byte grid, at an even offset into a line, across a 4 KiB page or
+       at its end. VERIFY gets clean stripes, up to min(n - k, 256)/2 bad shards, or
+       one to three past that. RECOVER gets up to n - k erasures, and now and then one
+       or two more (INVALID). REPAIR gets 2e + f up to n - k, or one to three past it.
+       Bad symbols fall in one to three columns. Between one job in twenty and one in
+       three has one illegal descriptor field. Every 1,000 to 20,000 cycles a queue is
+       aborted (mostly the running job's) or paused, and after a third of the aborts
+       software rewrites the first slot left in the ring. Every 2,000 to 12,000 cycles
+       the memory profile (near, middling, far, or ready under 60 % of the time), a
+       queue's coalescing or weight, or the polling interval changes. A quarter of
+       the doorbells are held back for a while. The first job of each type runs
+       before any stop and must end as the model predicts. Once the run is idle and
+       every coalescing timer has run out, ``Q_PENDING`` must be 0 on a queue with a
+       timeout and equal the queue's completions modulo ``COUNT`` on a queue whose
+       settings never changed, and ``IRQ_LINES`` and ``irq_o`` must follow the
+       enabled causes. ``+jobs=N`` gives a longer run and ``+seed=N`` another
+       stimulus on the same initial state. ``+solve_min_lg_t=N`` keeps VERIFY and
+       REPAIR at n - k of 2^N or more, so that a run can look past the failure of
+       VERIFY at n - k = 1 (see the known-issues list).
+     -
 
 Power, quiesce and throughput tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

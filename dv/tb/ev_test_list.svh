@@ -3,6 +3,7 @@
 `include "ev_tests_cov.svh"
 `include "ev_tests_corner.svh"
 `include "ev_tests_stop_states.svh"
+`include "ev_tests_mixed.svh"
 
 function automatic ev_test_base create_test(string test_name, ev_env env);
   ev_test_encode_perf encode_perf;
@@ -57,6 +58,7 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
   ev_test_stop_states_repair stop_states_repair;
   ev_test_stop_states_reset stop_states_reset;
   ev_test_stop_states_repair_solve stop_states_repair_solve;
+  ev_test_mixed_random mixed_random;
   case (test_name)
     "encode_perf": begin
       encode_perf = new(env);
@@ -265,6 +267,10 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
     "stop_states_reset": begin
       stop_states_reset = new(env);
       return stop_states_reset;
+    end
+    "mixed_random": begin
+      mixed_random = new(env);
+      return mixed_random;
     end
     default: return create_corner_test(test_name, env);
   endcase
