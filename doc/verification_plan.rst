@@ -246,9 +246,10 @@ Design review findings are named by their failing case. Shapes are written (n, k
      -
    * - ``mixed_random``
      - All five job types on all eight rings at once, 48 jobs by default. Each seed
-       draws its own job-type weights, ring sizes, queue weights (0 to 7), a
-       completion ring of 4 to 64 entries, coalescing counts of 0 to 6 with or
-       without a timeout, and interrupt enables. Most codes have up to 64 shards,
+       draws its own job-type weights (1 to 4, INVALID 1 to 2), rings of 4 to 32
+       slots, queue weights (0 to 7, later 0 to 15), a completion ring of 4 to 64
+       entries, coalescing counts of 0 to 6 with or without a timeout, and interrupt
+       enables. Most codes have up to 64 shards,
        some up to 512 and a few up to 4,096 (REPAIR up to n - k = 256), with every
        n - k allowed. Shards hold 1 to 4,100 symbols (at most 12 above n = 512) and
        sit on the 64-byte grid, at an even offset into a line, across a 4 KiB page or
@@ -268,8 +269,10 @@ Design review findings are named by their failing case. Shapes are written (n, k
        settings never changed, and ``IRQ_LINES`` and ``irq_o`` must follow the
        enabled causes. ``+jobs=N`` gives a longer run and ``+seed=N`` another
        stimulus on the same initial state. ``+solve_min_lg_t=N`` keeps VERIFY and
-       REPAIR at n - k of 2^N or more, so that a run can look past the failure of
-       VERIFY at n - k = 1 (see the known-issues list).
+       REPAIR at n - k of 2^N or more, so that a run can look past their failure at
+       n - k = 1 (see the known-issues list). A run of 48 jobs takes 20 to 75 s of
+       wall time on the shared machine (``make tb-test-mixed_random`` and the
+       binary run with ``+seed=1`` to ``+seed=24``).
      -
 
 Power, quiesce and throughput tests

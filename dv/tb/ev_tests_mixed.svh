@@ -528,7 +528,9 @@ class ev_test_mixed_random extends ev_decode_test;
     foreach (sb.pending[queue][i]) if (i < 3) front.push_back(sb.pending[queue][i]);
     aborts++;
     allow_abort(queue);
+    ev_tb_log::debug(name, $sformatf("abort of queue %0d at cycle %0d", queue, env.ctrl.cycle));
     host.abort_queue(queue, ack, 2_000_000);
+    ev_tb_log::debug(name, $sformatf("abort of queue %0d acknowledged at cycle %0d", queue, ack));
     foreach (front[i])
       if (front[i].done && front[i].seen_status == ev_pkg::CplAborted) aborts_running++;
 
@@ -551,9 +553,12 @@ class ev_test_mixed_random extends ev_decode_test;
 
   task pause_queue(int unsigned queue);
     pauses++;
+    ev_tb_log::debug(name, $sformatf("pause of queue %0d at cycle %0d", queue, env.ctrl.cycle));
     host.enable_queue(queue, 0);
     env.wait_cycles($urandom_range(6000, 1));
     host.enable_queue(queue);
+    ev_tb_log::debug(name, $sformatf("queue %0d enabled again at cycle %0d", queue, env.ctrl.cycle
+                     ));
   endtask
 
   task stop_queues();
@@ -585,6 +590,7 @@ class ev_test_mixed_random extends ev_decode_test;
         0: begin
           memory_profile();
           profile_changes++;
+          ev_tb_log::debug(name, $sformatf("memory profile changed at cycle %0d", env.ctrl.cycle));
         end
         1: begin
           random_coalescing(queue);
