@@ -287,6 +287,16 @@ Weaknesses found by review
        top-level run plants an engine write into a queued job. The scoreboard's
        started flag, used for replaced slots and at the abort acknowledgement, still
        marks every job that reads a shared line.
+   * - Checks the top-level tests do not make
+     - No read is checked against the dispatch order, so a read of a job still queued
+       behind the running one would pass. The stop-state tests pass however many
+       states they report as not reached, with no minimum. The power tests give up
+       their bus stall without an error after 400,000 cycles or when the job ends, so
+       a run in which the stall never happened still passes. The job model ignores the
+       result of its RECOVER column check, so it cannot predict a RECOVER that
+       completes FAILED, and no top-level test plants an unmarked bad shard in a
+       RECOVER. ``encode_perf`` and ``host_write_out`` print MISSED for a missed target
+       without failing, as the verification plan states.
    * - Constant tables and flop arrays
      - ev_kes's s_r table is exactly 4,096 bits, the flow's memory limit. A scan of the
        flops of the current RTL finds three registers of 4,096 bits in the default

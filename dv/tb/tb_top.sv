@@ -155,7 +155,11 @@ module tb_top;
     ev_env env;
     ev_test_base test;
 
-    ctrl.rst_ni = 1'b0;
+    // The reset is low from power-up. Its falling edge just after time 0 clears every
+    // flop with an asynchronous reset before the first clock edge, as the level does in
+    // silicon, whatever the random initial value of the reset net was.
+    ctrl.rst_ni = 1'b1;
+    #1ps ctrl.rst_ni = 1'b0;
     ctrl.test_en = 1'b0;
     ctrl.qreqn = 1'b1;
     ctrl.clock_stop = 1'b0;
