@@ -12,6 +12,11 @@ if [ ! -f "$summary" ]; then
   exit 1
 fi
 
+# After synthesis the buffering must leave every net within its slew and capacitance limits
+if [ "$(awk '$1 == "stage" {print $2}' "$summary")" != final ]; then
+  keys="$keys slew_violations cap_violations"
+fi
+
 status=0
 echo "$name: $(awk '$1 == "design" {print $2}' "$summary")"
 for key in $keys; do
@@ -29,7 +34,7 @@ for key in $keys; do
         status=1
       fi
       ;;
-    drc_errors | unrouted_nets)
+    drc_errors | unrouted_nets | slew_violations | cap_violations)
       if [ "$value" != 0 ]; then
         echo "$name: FAIL, $key is $value"
         status=1

@@ -16,11 +16,15 @@ if {$stage eq "final"} {
   # The reset tree is not buffered before placement, so only data pins are timed
   set sta_recovery_removal_checks_enabled 0
 
-  # Yosys leaves nets into macros unbuffered (one bank write enable drives 256 macro
-  # pins), so we let the resizer buffer every net over its limits first, as the
-  # layout flow does. Wires are not modelled at this stage.
+  # Yosys leaves high-fanout nets unbuffered (one bank write enable drives 256 macro
+  # pins). Nets over 16 loads get buffer trees first, and repair_design then sizes
+  # up every driver whose slew is over its limit. Wires are not modelled at this stage.
   set_dont_use $::env(DONT_USE_CELLS)
-  repair_design -pre_placement
+  source [file join [file dirname [info script]] fanout.tcl]
+  set start [clock seconds]
+  ev_buffer_fanout 16 BUFx4f_ASAP7_75t_R
+  repair_design
+  puts "Pre-placement buffering and sizing: [expr {[clock seconds] - $start}] s"
 }
 
 set report $::env(REPORTS_DIR)/ev_timing_$stage.rpt
@@ -75,6 +79,10 @@ puts $out [format "area_um2 %.1f" $area]
 if {$core_area > 0} {
   puts $out [format "core_um2 %.1f" $core_area]
   puts $out [format "utilization_pct %.1f" [expr {100.0 * $area / $core_area}]]
+}
+if {$stage ne "final"} {
+  puts $out "slew_violations [sta::max_slew_violation_count]"
+  puts $out "cap_violations [sta::max_capacitance_violation_count]"
 }
 foreach corner {WC BC} {
   puts $out [format "setup_%s_ps %.1f" $corner [sta::worst_slack -corner $corner -max]]

@@ -48,7 +48,9 @@ foreach inst [[ord::get_db_block] getInsts] {
 
 # Buffering as in the timing of the whole design (syn/timing.tcl)
 set_dont_use $::env(DONT_USE_CELLS)
-repair_design -pre_placement
+source [file join [file dirname [info script]] fanout.tcl]
+ev_buffer_fanout 16 BUFx4f_ASAP7_75t_R
+repair_design
 
 # The worst path to each endpoint, sorted by the unit of the endpoint. A path from
 # another unit counts for its endpoint's unit and also goes into the between-units row.
