@@ -1,13 +1,17 @@
-# Buffer trees for high-fanout nets of a netlist that is not placed yet
+# Buffer trees for high-fanout and macro nets of a netlist that is not placed yet
 
 # The resizer builds its buffer trees from pin locations, so before placement plain
 # repair_design finds the fanout and slew violations but inserts no buffer, and its
 # -pre_placement gain buffering sizes every net of the design, which took over an hour
-# on the full-size netlist. We build the trees ourselves instead. Each signal net with
-# more than limit loads gets a row of buffers of one cell, limit loads each, and the
-# row is split again until the net itself has no more than limit loads. Clock nets
-# stay ideal and nets from tie cells are left alone.
+# on the full-size netlist. We build the trees ourselves instead. A signal net with
+# more than limit loads, or with more load than a small gate drives, gets a row of
+# buffers of one cell, each with at most limit loads and a bounded load, and the row
+# is split again until the net itself is within both. Loads are weighed in fF: a macro
+# pin of the fakeram libraries is 5 fF and a standard-cell input at most about 1 fF.
+# Clock nets stay ideal and nets from tie cells are left alone.
 proc ev_buffer_fanout {limit cell} {
+  set net_load_max 20.0
+  set buffer_load_max 40.0
   set block [ord::get_db_block]
   set master [[ord::get_db] findMaster $cell]
   if {$master eq "NULL"} {
@@ -19,10 +23,28 @@ proc ev_buffer_fanout {limit cell} {
     dict set clock_nets $net 1
   }
 
-  set nets {}
+  # Candidates: nets over the fanout limit, and every net into a macro
+  set candidates {}
   foreach net [$block getNets] {
-    if {[$net getITermCount] <= $limit || [$net isSpecial]
-        || [$net getSigType] in {POWER GROUND CLOCK} || [dict exists $clock_nets $net]} {
+    if {[$net getITermCount] > $limit} {
+      dict set candidates $net 1
+    }
+  }
+  foreach inst [$block getInsts] {
+    if {[[$inst getMaster] isBlock]} {
+      foreach iterm [$inst getITerms] {
+        set net [$iterm getNet]
+        if {$net ne "NULL" && [$iterm getIoType] eq "INPUT"} {
+          dict set candidates $net 1
+        }
+      }
+    }
+  }
+
+  set nets {}
+  foreach net [dict keys $candidates] {
+    if {[$net isSpecial] || [$net getSigType] in {POWER GROUND CLOCK}
+        || [dict exists $clock_nets $net]} {
       continue
     }
     set driver [$net getFirstOutput]
@@ -33,30 +55,58 @@ proc ev_buffer_fanout {limit cell} {
   }
 
   set buffers 0
+  set split 0
   foreach net $nets {
+    set first_pass 1
     while 1 {
       set loads {}
+      set weights {}
+      set total 0.0
       foreach iterm [$net getITerms] {
         if {[$iterm getIoType] eq "INPUT"} {
+          set weight [expr {[[[$iterm getInst] getMaster] isBlock] ? 5.0 : 1.0}]
           lappend loads $iterm
+          lappend weights $weight
+          set total [expr {$total + $weight}]
         }
       }
-      if {[llength $loads] <= $limit} {
+      if {[llength $loads] <= $limit && $total <= $net_load_max} {
         break
       }
-      for {set first 0} {$first < [llength $loads]} {incr first $limit} {
+      if {$first_pass} {
+        incr split
+        set first_pass 0
+      }
+
+      # Groups in netlist order, each closed at limit loads or buffer_load_max
+      set groups {}
+      set group {}
+      set group_load 0.0
+      foreach load $loads weight $weights {
+        if {[llength $group] > 0
+            && ([llength $group] == $limit || $group_load + $weight > $buffer_load_max)} {
+          lappend groups $group
+          set group {}
+          set group_load 0.0
+        }
+        lappend group $load
+        set group_load [expr {$group_load + $weight}]
+      }
+      lappend groups $group
+
+      foreach group $groups {
         incr buffers
         set buffer [odb::dbInst_create $block $master ev_fanout_buf_$buffers]
         set out [odb::dbNet_create $block ev_fanout_net_$buffers]
         [$buffer findITerm A] connect $net
         [$buffer findITerm Y] connect $out
-        foreach load [lrange $loads $first [expr {$first + $limit - 1}]] {
+        foreach load $group {
           $load disconnect
           $load connect $out
         }
       }
     }
   }
-  puts "Fanout buffering: [llength $nets] nets over $limit loads, $buffers $cell inserted"
+  puts "Fanout buffering: $split nets split, $buffers $cell inserted"
   return $buffers
 }
