@@ -74,10 +74,16 @@ SYN_UNIT_EXTRA_fix := dv/unit/fix/ev_fix_lint_top.sv
 SYN_UNIT_PARAMS_xform := RunBeats 32
 SYN_UNIT_PARAMS_wdma := XformRunBeats 32
 
+# Units that ABC does not map in one piece in reasonable time are synthesized by modules,
+# as make synth does
+SYN_UNIT_HIER_rdma := $(SYN_TOP_HIER)
+SYN_UNIT_HIER_loc := $(SYN_TOP_HIER)
+
 syn_unit_summary = $(SYN_BUILD)/unit/reports/asap7/$(SYN_UNIT_TOP_$1)/base/ev_summary_synth.txt
 syn_unit_args = WORK_HOME=$(SYN_BUILD)/unit DESIGN_NAME=$(SYN_UNIT_TOP_$1) \
 	EV_FILELISTS="$(abspath rtl/common/ev_common.f rtl/$1/ev_$1.f)" \
-	EV_EXTRA_FILES="$(abspath $(SYN_UNIT_EXTRA_$1))" VERILOG_TOP_PARAMS="$(SYN_UNIT_PARAMS_$1)"
+	EV_EXTRA_FILES="$(abspath $(SYN_UNIT_EXTRA_$1))" VERILOG_TOP_PARAMS="$(SYN_UNIT_PARAMS_$1)" \
+	$(SYN_UNIT_HIER_$1)
 
 .PHONY: $(addprefix synth-unit-,$(SYN_UNITS))
 $(addprefix synth-unit-,$(SYN_UNITS)): synth-unit-%: syn-tools
