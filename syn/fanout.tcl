@@ -1,14 +1,11 @@
 # Buffer trees for high-fanout and macro nets of a netlist that is not placed yet
 
-# The resizer builds its buffer trees from pin locations, so before placement plain
-# repair_design finds the fanout and slew violations but inserts no buffer, and its
-# -pre_placement gain buffering sizes every net of the design, which took over an hour
-# on the full-size netlist. We build the trees ourselves instead. A signal net with
-# more than limit loads, or with more load than a small gate drives, gets a row of
-# buffers of one cell, each with at most limit loads and a bounded load, and the row
-# is split again until the net itself is within both. Loads are weighed in fF: a macro
-# pin of the fakeram libraries is 5 fF and a standard-cell input at most about 1 fF.
-# Clock nets stay ideal and nets from tie cells are left alone.
+# Before placement the resizer inserts no buffer (its trees follow pin locations), and
+# its -pre_placement gain buffering of every net took over an hour on the full-size
+# netlist, so we build the trees here. A net over limit loads or net_load_max gets a
+# row of buffers with at most limit loads and buffer_load_max each, and the row is
+# split again until the net is within both. A fakeram pin weighs 5 fF and any other
+# input 1 fF. Clock nets stay ideal and nets from tie cells are left alone.
 proc ev_buffer_fanout {limit cell} {
   set net_load_max 20.0
   set buffer_load_max 40.0

@@ -17,8 +17,8 @@ if {$stage eq "final"} {
   set sta_recovery_removal_checks_enabled 0
 
   # Yosys leaves high-fanout nets unbuffered (one bank write enable drives 256 macro
-  # pins). Nets over 16 loads get buffer trees first, and repair_design then sizes
-  # up every driver whose slew is over its limit. Wires are not modelled at this stage.
+  # pins). Nets over 16 loads or 20 fF get buffer trees first, and repair_design then
+  # sizes up every driver whose slew is over its limit. Wires are not modelled here.
   set_dont_use $::env(DONT_USE_CELLS)
   source [file join [file dirname [info script]] fanout.tcl]
   set start [clock seconds]
