@@ -155,13 +155,58 @@ shared three ways: 45 % inside each unit's part and 10 % for the wiring of the t
 How timing is measured
 ----------------------
 
-After synthesis the clock is ideal and wires are not modelled. Yosys leaves nets that
-end on macros unbuffered (one bank write enable of the parity buffer drives 256 macro
-pins), so we let the resizer buffer every net over its slew, capacitance or fanout
-limit first (``repair_design -pre_placement``), as the layout flow does. The reset
-tree is not buffered before placement either, so recovery and removal checks are left
-out at this stage and only data pins are timed. Register-to-register paths are
-reported on their own, beside the worst path of any kind.
+After synthesis the clock is ideal and wires are not modelled. Yosys leaves
+high-fanout nets unbuffered. Each bank array's write register in ev_spad drives every
+macro row, and one bank write enable of the parity buffer drives 256 macro pins, so
+these nets must be buffered before the timing means anything (unbuffered, the first
+gave -19,375 ps on the full-size netlist). The resizer builds its buffer trees from pin
+locations, so before placement a plain ``repair_design`` finds such nets but inserts no
+buffer, and a fanout limit (``set_max_fanout``) does not change that. Its
+``-pre_placement`` mode gain-buffers and sizes every net of the design instead, which
+took an hour on the full-size netlist without finishing its first pass. In OpenROAD
+26Q2 ``-buffer_gain`` is only a deprecated spelling of ``-pre_placement``, and its value
+is ignored.
+
+So we build the trees ourselves (``syn/fanout.tcl``). A signal net with more than 16
+loads, or with more than 20 fF of load, gets a row of ``BUFx4f_ASAP7_75t_R``, each
+buffer with at most 16 loads and 40 fF, and the row is split again until the driver is
+within both. A macro pin counts as 5 fF (the fakeram libraries) and any other input as
+1 fF, so at most eight macro pins hang on one buffer, and a net of 4,096 loads gets
+three levels of buffers. The load bound is needed because many nets into the macros
+have 16 loads or fewer but are driven by gates whose largest size is x1 (an
+``OAI21x1_ASAP7_75t_R`` in ev_rdma's pointer table drives 16 macro pins, 80 fF against
+its limit of 46 fF). Clock nets stay ideal and nets from tie cells are left alone. A
+plain ``repair_design`` then sizes up any driver that is still over its slew limit.
+The summary gives the number of pins over their slew and capacitance limits after
+this, and the check fails unless both are zero. Nothing is made ideal and no limit is
+relaxed. The trees take no account of slack, so a critical load sits behind as many
+buffers as any other load of its net.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - ``synth-unit-spad`` netlist, 89,148 cells
+     - ``repair_design -pre_placement``
+     - ``syn/fanout.tcl`` and ``repair_design``
+   * - Buffers inserted
+     - 25,647 in 16,393 nets
+     - 5,058 in 2,404 nets
+   * - Buffering and sizing
+     - about 3.5 min
+     - 42 s
+   * - Whole timing step
+     - 8 min 10 s
+     - 1 min 58 s
+   * - WC setup, reg to reg, BC hold (ps)
+     - 724, 1,620, 23
+     - 754, 1,763, 18
+
+On the ``synth-unit-seq`` netlist (115,144 cells) the first version of the trees,
+which split only the nets over 16 loads, took 4.5 s. Recovery and removal checks are
+left out before placement, so the reset tree is buffered like any other net but only
+data pins are timed. Register-to-register paths are reported on their own, beside the
+worst path of any kind.
 
 After routing, the clock is propagated through the real tree and the parasitics come
 from OpenRCX extraction of the routed design. Every check is on, resets included.
@@ -171,15 +216,15 @@ Results after synthesis
 
 Slack is in ps, area in um^2 and includes the macros. WC setup is the worst setup slack
 of any path at the slow corner, and BC hold the worst hold slack at the fast corner.
-Cells are counted after the pre-placement buffering, and flops are every register of the
-netlist that is not a macro. Every figure comes from one run of the target in the first
-column on the RTL in the second. ``ccd5c78`` is the current RTL, ``6c7f056``,
-``41faa79``, ``4fb3d85`` and ``3a2b597`` are earlier commits, and "before decode" is the
-RTL before ev_loc, ev_kes, ev_fix and ev_pwr were added. Flops were counted from
-``41faa79`` on.
+Cells are counted after the buffering of How timing is measured, and flops are every
+register of the netlist that is not a macro. Every figure comes from one run of the
+target in the first column on the RTL in the second. ``d93955c`` is the current RTL and
+"before decode" the RTL before ev_loc, ev_kes, ev_fix and ev_pwr were added.
 ``synth-unit-xform`` and ``synth-unit-wdma`` build their units with write-out runs of
-32 beats, as ev_top does at the default build (``SYN_UNIT_PARAMS`` in
-``syn/synth.mk``). Later RTL changes will move every figure.
+32 beats, as ev_top does at the default build, and ``synth-unit-rdma`` and
+``synth-unit-loc`` synthesize their units module by module (``SYN_UNIT_PARAMS`` and
+``SYN_UNIT_HIER`` in ``syn/synth.mk``, see Synthesis of ev_rdma and ev_loc). Later RTL
+changes will move every figure.
 
 .. list-table::
    :header-rows: 1
@@ -213,31 +258,31 @@ RTL before ev_loc, ev_kes, ev_fix and ev_pwr were added. Flops were counted from
      - 1,841
      - 37
    * - ``synth-unit-spad``
-     - before decode
-     - 114,795
-     - not counted
+     - ``d93955c``
+     - 94,206
+     - 7,426
      - 1,280
-     - 238,160
-     - 724
-     - 1,620
-     - 23
+     - 235,463
+     - 754
+     - 1,763
+     - 18
    * - ``synth-unit-seq``
-     - ``6c7f056``
-     - 124,780
-     - not counted
+     - ``d93955c``
+     - 115,829
+     - 8,794
      - 256
-     - 59,107
-     - 570
-     - 1,552
-     - 26
+     - 58,122
+     - 525
+     - 1,756
+     - 8
    * - ``synth-unit-rdma``
-     - before decode
-     - 77,335
-     - not counted
+     - ``d93955c``
+     - 104,141
+     - 17,260
      - 16
-     - 22,027
-     - 803
-     - 1,288
+     - 25,326
+     - 878
+     - 1,130
      - 36
    * - ``synth-unit-wdma``
      - ``4fb3d85``
@@ -249,50 +294,41 @@ RTL before ev_loc, ev_kes, ev_fix and ev_pwr were added. Flops were counted from
      - 749
      - 36
    * - ``synth-unit-csr``
-     - ``ccd5c78``
-     - 29,725
+     - ``d93955c``
+     - 26,749
      - 5,572
      - 0
-     - 4,439
+     - 4,079
      - 954
-     - 1,657
+     - 1,800
      - 31
    * - ``synth-unit-twid``
-     - ``ccd5c78``
-     - 4,816
+     - ``d93955c``
+     - 4,431
      - 616
      - 0
-     - 693
-     - 1,441
-     - 2,240
+     - 645
+     - 1,501
+     - 2,269
      - 47
    * - ``synth-unit-pwr``
-     - ``ccd5c78``
-     - 347
+     - ``d93955c``
+     - 305
      - 65
      - 0
-     - 50
-     - 834
-     - 2,466
+     - 46
+     - 832
+     - 2,469
      - 31
    * - ``synth-unit-loc``
-     - not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``synth-unit-fix``
-     - ``3a2b597``
-     - 40,005
-     - 3,549
-     - 0
-     - 5,198
-     - 931
-     - 1,812
-     - 47
+     - ``d93955c``
+     - 178,949
+     - 10,230
+     - 288
+     - 70,923
+     - 1,069
+     - 1,069
+     - -2
    * - ``synth-unit-kes``
      - ``3a2b597``
      - 78,358
@@ -302,16 +338,28 @@ RTL before ev_loc, ev_kes, ev_fix and ev_pwr were added. Flops were counted from
      - 970
      - 1,738
      - 8
+   * - ``synth-unit-fix``
+     - ``3a2b597``
+     - 40,005
+     - 3,549
+     - 0
+     - 5,198
+     - 931
+     - 1,812
+     - 47
 
-The units on ``ccd5c78`` were synthesized one at a time, niced, beside the full-size run
-and other long jobs (a load average of 15 to 25 on eight cores). ev_xform, ev_wdma,
-ev_fix, ev_kes and ev_loc keep the rows of their last runs, because their RTL was being
-changed. ``synth-unit-rdma`` was stopped in ABC after 50 minutes, in which ABC had had
-eight minutes of CPU time, and ``synth-unit-spad`` and ``synth-unit-seq`` were not started
-in the time there was, so those three rows are still from older RTL. Every unit run on
-``ccd5c78`` meets 360 MHz at both corners. ev_twid gives
-exactly the figures of its run before the decode units, and ev_csr is a little smaller
-(29,725 cells against 32,302). Their worst paths:
+The ``make synth`` row was timed with the resizer's pre-placement buffering, before the
+trees of ``syn/fanout.tcl``, and the ``synth-unit-seq`` row with a first version of them
+that split only the nets over 16 loads. That left no net over its limits in ev_seq, and
+its timing step was not repeated because it takes 52 minutes (see below). The units were
+synthesized with two threads each, niced, on the shared machine (a load average of 9 to
+20 on eight cores), one at a time except that the ev_spad and ev_seq runs overlapped and
+the timing step of ev_seq ran beside the later units. Every unit run on ``d93955c``
+meets 360 MHz at the slow corner, with at least 525 ps (19 % of the cycle) left before
+wires are added.
+``synth-unit-xform``, ``synth-unit-wdma``, ``synth-unit-kes`` and ``synth-unit-fix``
+were not run on ``d93955c`` in the time there was, so their rows are from earlier RTL
+and were timed with the resizer's pre-placement buffering.
 
 .. list-table::
    :header-rows: 1
@@ -321,88 +369,80 @@ exactly the figures of its run before the decode units, and ev_csr is a little s
      - Worst path, from
      - To
      - WC slack (ps)
+   * - ev_spad
+     - ``dma_rd_req_valid_i``
+     - ``dma_rd_req_ready_o``
+     - 754
+   * - ev_spad, reg to reg
+     - ``u_spad.read_reserved_q[0]``
+     - ``u_spad.g_half[1].u_bank_array.bank_addr_q[239]``
+     - 1,763
+   * - ev_seq
+     - ``decode_bits_i[2753]``
+     - ``decode_bits_o[1695]``
+     - 525
+   * - ev_seq, reg to reg
+     - ``u_seq.u_status.position_q[1]``
+     - ``u_seq.u_status.bytes_q[121]``
+     - 1,756
+   * - ev_rdma
+     - ``m_axi_rsp_i[532]``
+     - ``desc_req_ready_o``
+     - 878
+   * - ev_rdma, reg to reg
+     - ``u_rdma.u_ret.u_r_fifo.entries_q[1][516]``
+     - ``u_rdma.count_q[23]``
+     - 1,130
    * - ev_csr
-     - ``axil_req_i``
-     - ``axil_pending_o`` (combinational)
+     - ``axil_req_i[1]``
+     - ``axil_pending_o``
      - 954
    * - ev_csr, reg to reg
-     - ``u_sched.last_q``
-     - ``u_sched.job_o``
-     - 1,657
+     - ``u_sched.last_q[0]``
+     - ``g_queue[4].u_queue.fetch_slot_o[2]``
+     - 1,800
    * - ev_twid
-     - ``twid_req_i``
-     - a flop of the twiddle pipeline
-     - 1,441
+     - ``twid_req_i[19]``
+     - a register that synthesis renamed (``_8381_``)
+     - 1,501
    * - ev_twid, reg to reg
-     - ``u_twid.point_q``
-     - ``u_twid.twid_rsp_o``
-     - 2,240
+     - ``u_twid.point_q[63]``
+     - ``u_twid.twid_rsp_o[55]``
+     - 2,269
    * - ev_pwr
-     - ``unit_active_i``
-     - ``qactive_o`` (combinational)
-     - 834
+     - ``unit_active_i[8]``
+     - ``qactive_o``
+     - 832
    * - ev_pwr, reg to reg
-     - ``linger_q``
-     - ``linger_q``
-     - 2,466
+     - ``linger_q[48]``
+     - ``linger_q[52]``
+     - 2,469
+   * - ev_loc
+     - ``u_loc.u_ctrl.level_o[1]``
+     - ``u_loc.u_store.g_array[3].u_array.bank_addr_q[135]``
+     - 1,069
+   * - ev_loc, reg to reg
+     - ``u_loc.u_ctrl.level_o[1]``
+     - ``u_loc.u_store.g_array[3].u_array.bank_addr_q[135]``
+     - 1,069
 
-In ev_fix on ``3a2b597`` the worst path is still the port-to-port request valid passed to
-ev_loc (``xf_req_valid_i`` to ``forney_req_valid_o``, 931 ps), and the Forney multiply,
-now fed from ``factor_q``, is not among the 20 worst register-to-register paths, whose
-worst has 1,812 ps. In ev_kes on ``3a2b597``, with ``cmd_ready_o`` and the buffer-port
-request registered, the worst path is ``stop_i`` to ``pass_valid_o`` (970 ps), which
-stays combinational so that no pass request rises once a stop is seen. The BC hold of
-8 ps in ev_kes is the store's write data into a macro, with an ideal clock.
+``synth-unit-loc`` fails its hold check at the fast corner by 1.9 ps. The write-data
+register of a store bank array (``u_store.g_array[0].u_array.bank_wdata_q``, a
+``DFFHQx4_ASAP7_75t_R`` with 48.1 ps from clock to output) drives a ``fakeram_512x8``
+write-data pin directly, and the fakeram library asks for 50 ps of hold at every
+corner. The clock is ideal at this stage, so the figure only says that the path has no
+margin of its own. ev_seq (8 ps) and ev_spad (18 ps) have the same register-to-macro
+path with a little more. The layout flow repairs hold after clock tree synthesis with
+20 ps to spare (see Floorplan of a part). The RTL is not changed for it, because a register
+that feeds a RAM pin directly is the intended structure and no register or stage split
+adds hold margin.
 
-The transposer of ev_xform has plenty of margin. Its write crossbar and the 8-to-1
-unskew after the banks are not among the 20 worst register-to-register paths, whose
-worst has 1,841 ps, and the worst path of the unit is the bad-row mask from
-``bad_rows_i`` into ``mask_q`` (1,319 ps). ``synth-unit-loc`` was not started (see Synthesis of
-ev_loc).
-
-On ``41faa79`` the worst path of ev_wdma runs from ``spad_rd_rsp_valid_i`` through the
-output selection of the front end and back through both of its stages to
-``beat_ready_o``. That is the ready for beats that reuse their group's address, and it
-had 926 ps of logic against the 1,111 ps that the port budgets leave (185 ps of margin,
-7 % of the cycle). ``status_ready_o`` had 195 ps on the same chain. The front end now has
-a skid register in front of its first stage, which takes both readys off that chain
-(see the ev_wdma section, Pipeline). On ``4fb3d85`` neither ready is among the worst
-paths any more, but the run has a new worst path of 44 ps, from ``job_stop_i`` through
-the cancel check of the issue stage and a chain of about 20 OR gates that ABC built to
-the AW register (``aw_o``). That path was not among the worst of the ``41faa79`` run,
-where ``job_stop_i`` to ``spad_rd_rsp_ready_o`` came next at 579 ps, and the issue stage
-was not changed, so the chain comes from a different mapping by ABC. It still meets
-360 MHz but with less than 10 % of the cycle, and registering the stop input of the
-issue stage or balancing that OR tree is the next step. The worst register-to-register
-path, from the placed item's line to ``run_line_q`` in the address stage, has 749 ps
-(723 ps before).
-
-Before the decode units, every unit and the full-size design met 360 MHz at both corners
-after synthesis. The worst path of that ``ev_top`` was the 64-bit descriptor-fetch address
-add in ``ev_csr``, about 45 cells deep, with 521 ps of margin before wires are added.
-There are no full-size figures with the decode units yet. On ``6c7f056`` a first
-``make synth`` stopped at the memory check, with the platform's limit of 4,096 bits. A
-second, with the limit of 8,192, passed the check after about five minutes of coarse
-synthesis, finished the fine passes and handed 635,387 generic gates to ABC 42 minutes
-after its start. It was stopped 63 minutes later, still in ABC, which had had only 19
-minutes of CPU time on the loaded machine.
-
-ev_fix is large at the default build because it holds the whole scratchpad request for
-three stages and has a GF multiplier for every symbol of an access. The 64 macros of
-ev_kes are its 4,096-symbol store.
-
-ev_seq has grown more than three times with the decode programs. On ``6c7f056``,
-``synth-unit-seq`` gives 124,780 cells after the pre-placement buffering (110,548 out of
-Yosys), against 32,306 before, and its Yosys and ABC steps took 28 minutes on the loaded
-machine. No path fails. Its worst setup path is combinational, from ``decode_bits_i`` to
-``decode_bits_o`` through 12 cells (570 ps of margin), and its worst register-to-register
-path is the 32-bit read counter of the parity buffer's bank array (1,552 ps).
-``synth-unit-loc`` has no figures (see Synthesis of ev_loc).
-
-The earlier full-size and ``ev_xform`` runs were made with ``SYNTH_MEMORY_MAX_BITS=8192``
-on the command line, because the transposer of ``ev_xform`` then held its block buffers
-in an unpacked array. That array is packed in ``6c7f056``, and the limit in
-``syn/config.mk`` is there for the ev_kes tables (see Flow settings).
+``synth-unit-seq`` spends 27 of the 52 minutes of its timing step in the first arrival
+search. Its lint top has 21,162 input bits, each with its own input delay, and a sample
+of the run (``perf``) shows OpenSTA comparing tags under the seeding of those input
+delays (``sta::Tag::cmp`` under ``Search::findTag``). ev_top has 649 input bits and
+``synth-unit-loc`` 8,498, and the latter got through the trees, the sizing and its
+first search in 212 s.
 
 Full-size synthesis by modules
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -412,30 +452,47 @@ Full-size synthesis by modules
 ``SYN_TOP_HIER``) and flattens only the rest. The flow then runs the coarse passes of Yosys,
 SAT sharing included, module by module before it flattens, and ABC maps each kept module
 on its own. After timing, ``syn/units.tcl`` prints one row per unit: cells, flops, macros
-and area counted by instance path before the pre-placement buffering, and the worst WC
+and area counted by instance path before the buffering, and the worst WC
 setup slack (all paths and register to register) and BC hold slack of the paths that end
 in the unit. Every path to an endpoint counts for the endpoint's unit, and a path that
 starts in another unit also goes into the row ``between``. Cells that ABC made in logic
 that was flattened into ``ev_top`` carry no unit in their name and count as ``top``, with
 the clock gates and the reset synchronizer.
 
-One run of this on the current RTL got through the coarse passes, the sharing pass
-included, in about ten minutes, and was in the fine optimization of the memory-mapped
-design after 90 minutes when the kernel stopped it for lack of memory on the shared
-machine (peak 2.7 GB of its own, 755 s of CPU time at 17 % of one core). There are no
-full-size figures from it.
+The synthesis step has finished once, on ``5a3acf2``, in 1 h 35 min with a peak of
+4.2 GB (799,764 cells, 401,000 um^2 with the macros). Earlier runs were stopped by the
+kernel for lack of memory on the shared machine. The timing step of that run used
+``repair_design -pre_placement``, whose first pass took an hour (110,462 buffers) and
+was stopped, and without buffering the fanout of each scratchpad bank array's write
+register timed at -19,375 ps. The timing step now builds the buffer trees itself (see
+How timing is measured). There is no full-size figure with it yet.
 
-Synthesis of ev_loc
--------------------
+Synthesis of ev_rdma and ev_loc
+-------------------------------
 
-``synth-unit-loc`` has not finished on the default build. A run on the RTL before
-``6c7f056`` was stopped after 35 minutes, 20 of them in ABC, and none has been started
-since, because the machine was shared by other long runs (a load average of 25 to 34 on
-eight cores). What it feeds to ABC is not unusually large, though. The netlist of the
-stopped run has 130,049 gates (287,621 AIG nodes, 72 levels), against 97,555 for ev_seq,
-which mapped in about 20 minutes on the same loaded machine. Elaborated from
-``6c7f056`` and mapped to generic gates module by module (165,208 in all), ev_loc has no
-large flop array and no large multiplexer:
+Flattened, neither unit got through ABC. ``synth-unit-rdma`` was stopped after 50
+minutes in ABC, and ``synth-unit-loc`` after 35 minutes, 20 of them in ABC. Neither was
+hung. ABC's speed script computes structural choices by SAT sweeping (``&dch`` once and
+``&synch2`` after each of its five mapping rounds), and that work grows faster than the
+netlist, so one ABC run over a whole unit of this size takes far longer than the same
+logic in pieces. Both units are therefore synthesized module by module, as
+``make synth`` does (``SYN_UNIT_HIER_rdma`` and ``SYN_UNIT_HIER_loc`` in
+``syn/synth.mk``, which are ``SYN_TOP_HIER``). Every module over 5,000 gate equivalents
+is kept and mapped by its own ABC run, and the rest is flattened. On ``d93955c`` the
+Yosys step then takes 23 minutes for ev_rdma (813 s of CPU time) and 17 minutes for
+ev_loc (636 s) on the loaded machine.
+
+In ev_rdma one module takes most of it. The pointer table (``ev_rdma_ptab``) holds the
+4,096-bit bad and located bitmaps in flops (see Flop arrays), each bit set through one
+of two 12-bit row decoders, and reads a bit back through a 4,096-to-1 select for the
+mark check. That is 52,169 gates for ABC (78,661 AIG nodes, 9,462 inputs and 17,066
+outputs, since every flop cuts the netlist). Its ABC run took about 16 minutes on the
+loaded machine. Run alone on the same input, ``&dch`` took 92 s of CPU time and each
+``&synch2`` 61 to 118 s, against a few seconds for every mapping step. The rest of
+ev_rdma, flattened into its lint top, mapped in about 30 s. In ev_loc no module stands
+out. The four bank arrays of the store took one to four minutes each, and ev_loc's own
+logic and each of the steps a minute or less. Elaborated from ``6c7f056`` and mapped to
+generic gates module by module (165,208 in all), ev_loc divides as follows:
 
 .. list-table::
    :header-rows: 1
@@ -463,14 +520,6 @@ large flop array and no large multiplexer:
    * - Product, fill, copy, inverter and the rest
      - 5,900
      -
-
-ABC ran alone on the netlist of the stopped run with the flow's speed script, and its
-first step (``&dch``, which computes structural choices by SAT sweeping) had used 3.7
-minutes of CPU time in 17 minutes without finishing when it was stopped. So the stopped
-run was most likely unfinished rather than hung, and ``synth-unit-loc`` needs a machine
-that is not shared to give figures. No run was started on ``41faa79``, because the
-machine was then at a load average of 40 to 50 with no free memory, and a run could not
-have reached ABC in the time there was.
 
 Gate-level checks
 -----------------
@@ -868,8 +917,8 @@ elaborating the whole default build (``ev_top``) and the layout build
 (``ev_top_layout``) with Yosys (``read_slang`` with ``EV_ASAP7_MACROS`` defined, the
 macros and the clock gate as black boxes and the hierarchy kept, then ``proc``) and
 adding up the flop bits of each register in each instance. The last scan was made on
-the RTL of ``ccd5c78``. It finds the same three registers in the default build as the
-scan before it on ``41faa79``, and none in the layout build:
+the RTL of ``d93955c``. It finds the same three registers in the default build as the
+scans before it on ``ccd5c78`` and ``41faa79``, and none in the layout build:
 
 .. list-table::
    :header-rows: 1
@@ -889,9 +938,10 @@ The row bitmaps are read in parallel, so no RAM fits them, and in the layout bui
 are small. The next largest register of the default build is the ID context table of
 ev_rdma (2,240 bits, 1,664 in the layout build). Arrays that Yosys keeps as memories
 are small as well, the largest being the read FIFO of ev_spad (5 x 512 bits), the W FIFO
-of ev_wdma (4 x 577 bits) and the request stages of ev_fix (3 x 758 bits). The transposer's block store is in eight ``ev_ram_1p`` banks (256 Kib at the
-default build, 16 ``fakeram_256x64``, and 16 ``fakeram_512x8`` in the layout build).
-ev_loc, ev_kes and ev_fix have none of 4,096 bits or more.
+of ev_wdma (4 x 577 bits) and the request stages of ev_fix (3 x 758 bits). The
+transposer's block store is in eight ``ev_ram_1p`` banks (256 Kib at the default build,
+16 ``fakeram_256x64``, and 16 ``fakeram_512x8`` in the layout build). ev_loc, ev_kes and
+ev_fix have none of 4,096 bits or more.
 
 Continuous integration time
 ---------------------------
@@ -1029,8 +1079,8 @@ What has not been run
   SDC's port budgets, not figures from a placed neighbour.
 * The sizes of ``xform_transpose``, ``loc_scale_table`` and ``loc_deriv`` are not
   known, and those of ``kes`` and ``kes_lambda`` are estimates (see Part sizes).
-* ``synth-unit-loc`` has no figures (see Synthesis of ev_loc), and ``synth-unit-spad``,
-  ``synth-unit-seq`` and ``synth-unit-rdma`` none on ``ccd5c78``.
+* ``synth-unit-xform``, ``synth-unit-wdma``, ``synth-unit-kes`` and ``synth-unit-fix``
+  have no figures on ``d93955c`` (see Results after synthesis).
 * ``make synth`` has no figures on ``6c7f056`` or on the current RTL (see Results after
   synthesis).
 * ``make gate`` has run on the layout build's netlist only. Each top-level test has run

@@ -62,22 +62,21 @@ Features not built
      - ``make synth`` synthesizes module by module (``SYNTH_HIERARCHICAL=1``,
        ``SYNTH_MINIMUM_KEEP_SIZE=2000``). Its synthesis step finished once, on the RTL
        before the registered port-to-port paths (``5a3acf2``), in 1 h 35 min with a peak
-       of 4.2 GB: 799,764 cells, 401,000 um2 with the macros. An
-       earlier attempt on the same settings was killed for lack of memory by other
-       work on the machine. The timing step did not finish. Its pre-placement
-       ``repair_design``, which buffers the long and high-fanout nets, took an hour
-       for its first iteration (110,462 buffers, 924,315 nets left), and was stopped.
-       A run without that pass is meaningless here, because it timed the unbuffered
-       fanout of each scratchpad bank array's write register to every macro row at
-       -19,375 ps. So the whole block still has no 360 MHz figure. Per unit, after
-       synthesis with an ideal clock and no wire model: ``synth-unit-fix`` +931 ps and
-       ``synth-unit-kes`` +970 ps before their registered paths, ``synth-unit-xform``
-       +1,319 ps,
-       ``synth-unit-wdma`` +512 ps, ``synth-unit-csr`` +954 ps, ``synth-unit-twid``
-       +1,441 ps and ``synth-unit-pwr`` +834 ps worst setup slack at the slow corner,
-       hold met at the fast corner. ``synth-unit-rdma`` was stopped after 50 minutes in
-       ABC, and the ev_spad and ev_seq figures are older (see the implementation notes,
-       Synthesis).
+       of 4.2 GB: 799,764 cells, 401,000 um2 with the macros. An earlier attempt on the
+       same settings was killed for lack of memory by other work on the machine. Its
+       timing step was stopped in ``repair_design -pre_placement``, whose gain buffering
+       of every net took an hour for its first pass, and without buffering the fanout of
+       each scratchpad bank array's write register timed at -19,375 ps. The timing step
+       now builds its own buffer trees for nets over 16 loads or 20 fF (see the
+       implementation notes, How timing is measured), which takes 42 s on the
+       ``synth-unit-spad`` netlist against about 3.5 minutes, but it has not yet been
+       run on the full-size netlist. So the whole block still has no 360 MHz figure. Per
+       unit on ``d93955c``, after synthesis with an ideal clock and no wire model,
+       ``synth-unit-spad``, ``-seq``, ``-rdma``, ``-csr``, ``-twid``, ``-pwr`` and
+       ``-loc`` meet 360 MHz with +525 ps or more at the slow corner, and all of them
+       but ``synth-unit-loc`` meet hold at the fast corner (see Timing of the decode and
+       write-out units). ``synth-unit-xform``, ``-wdma``, ``-kes`` and ``-fix`` were not
+       run on ``d93955c`` (see the implementation notes, Results after synthesis).
    * - Gate-level checks
      - The gate-level reset check (``make gate-reset``) has not finished on the
        current RTL. Its Icarus compile of the flat layout-build netlist was stopped
@@ -188,19 +187,22 @@ Weaknesses found by review
      - ev_fix asks for the Forney factors from a register and multiplies them in the
        last of its four stages (``FixLatency`` 4), where they arrive, and ev_kes
        registers its buffer-port request and its ``cmd_ready_o``. ``synth-unit-kes``
-       gave +970 ps before the stop change below, and ``make synth-part-fix`` gives
-       +656 ps on the factor path. ev_kes now sees the stop through ``stop_q`` at the
-       pass port and in ``done_o``, so a pass request can still rise in the first cycle
-       of a stop, and a stop that first rises in the done cycle no longer fails that
-       solve. ``synth-unit-kes`` and ``synth-unit-fix`` have not been run since.
+       gave +970 ps before the stop change below, and ``make synth-part-fix`` gives +656
+       ps on the factor path. ev_kes now sees the stop through ``stop_q`` at the pass
+       port and in ``done_o``, so a pass request can still rise in the first cycle of a
+       stop, and a stop that first rises in the done cycle no longer fails that solve.
        ev_wdma's cancel check now uses only the slot's cancel flag, and its readys and
-       completion request come from registers (see Paths through a part).
-       ``synth-unit-wdma`` gives +512 ps, worst from ``ptr_q`` to ``beat_ready_o``, with
-       81,491 cells and 12,569 flops (was +44 ps, 64,999 cells and 9,005 flops).
-       ``synth-unit-xform`` (+1,319 ps) found neither the transposer's write crossbar nor
-       its read unskew among the worst paths. ``synth-unit-spad`` and ``-seq`` were not
-       run on the current RTL, ``synth-unit-rdma`` was stopped in ABC, and
-       ``synth-unit-loc`` has never finished.
+       completion request come from registers (see Paths through a part). An earlier
+       ``synth-unit-wdma`` gave +512 ps, worst from ``ptr_q`` to ``beat_ready_o``, with
+       81,491 cells and 12,569 flops, and an earlier ``synth-unit-xform`` +1,319 ps.
+       ``synth-unit-xform``, ``-wdma``, ``-kes`` and ``-fix`` have not been run since.
+       ``synth-unit-rdma`` and ``synth-unit-loc`` now finish, synthesized module by
+       module, with +878 ps and +1,069 ps. ``synth-unit-loc`` fails hold at the fast
+       corner by 1.9 ps. The write-data register of a store bank array feeds a
+       ``fakeram_512x8`` pin directly (48.1 ps from clock to output against the macro's
+       50 ps of hold), with an ideal clock. That is left to the hold repair after clock
+       tree synthesis, and ev_seq (+8 ps) and ev_spad (+18 ps) have the same path with
+       little margin.
    * - Gating assertions
      - The assertions at the end of ev_top that no valid reaches a gated unit while its
        enable is low list each unit's valids by hand, so a new port must be added to
@@ -276,9 +278,12 @@ Weaknesses found by review
        data shard is zero. It therefore also fires on all-zero stripes. It has not been
        rewritten the way ``zero_stripe_c`` was.
    * - Constant tables and flop arrays
-     - ev_kes's s_r table is exactly 4,096 bits, the flow's memory limit. A scan of the
-       flops of the current RTL finds three registers of 4,096 bits in the default
-       build, ev_rdma's bad and located bitmaps and ev_seq's live-row bitmap, each a row
-       bitmap read whole every cycle (see the implementation notes, Flop arrays). The
-       layout build has none, because there they are 256 bits. The next largest is
-       ev_id_ctx at 2,240 bits.
+     - ev_kes's s_r table (``Images`` in ev_kes_ctrl) is exactly 4,096 bits, the
+       platform's memory limit, and the largest constant table that the memory check of
+       ``synth-unit-kes`` lists on ``d93955c``. A scan of the flops of ``d93955c`` finds
+       three registers of 4,096 bits in the default build, ev_rdma's bad and located
+       bitmaps and ev_seq's live-row bitmap, each a row bitmap read whole every cycle
+       (see the implementation notes, Flop arrays). The layout build has none, because
+       there they are 256 bits. The next largest is ev_id_ctx at 2,240 bits. The bitmaps
+       of ev_rdma also make its pointer table the slowest module for ABC (about 16
+       minutes).
