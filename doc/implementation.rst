@@ -328,16 +328,16 @@ changes will move every figure.
      - 70,923
      - 1,069
      - 1,069
-     - -2
+     - -1.9
    * - ``synth-unit-kes``
-     - ``3a2b597``
-     - 78,358
+     - ``d93955c``
+     - 69,683
      - 7,089
      - 64
-     - 21,322
-     - 970
-     - 1,738
-     - 8
+     - 20,333
+     - 1,466
+     - 1,792
+     - -1.9
    * - ``synth-unit-fix``
      - ``3a2b597``
      - 40,005
@@ -357,9 +357,9 @@ synthesized with two threads each, niced, on the shared machine (a load average 
 the timing step of ev_seq ran beside the later units. Every unit run on ``d93955c``
 meets 360 MHz at the slow corner, with at least 525 ps (19 % of the cycle) left before
 wires are added.
-``synth-unit-xform``, ``synth-unit-wdma``, ``synth-unit-kes`` and ``synth-unit-fix``
-were not run on ``d93955c`` in the time there was, so their rows are from earlier RTL
-and were timed with the resizer's pre-placement buffering.
+``synth-unit-xform``, ``synth-unit-wdma`` and ``synth-unit-fix`` were not run on
+``d93955c`` in the time there was, so their rows are from earlier RTL and were timed
+with the resizer's pre-placement buffering.
 
 .. list-table::
    :header-rows: 1
@@ -425,17 +425,27 @@ and were timed with the resizer's pre-placement buffering.
      - ``u_loc.u_ctrl.level_o[1]``
      - ``u_loc.u_store.g_array[3].u_array.bank_addr_q[135]``
      - 1,069
+   * - ev_kes
+     - ``cmd_valid_i``
+     - a register that synthesis renamed (``_123685_``)
+     - 1,466
+   * - ev_kes, reg to reg
+     - ``u_kes.u_ctrl.lambda_lg_half_o[1]``
+     - ``u_kes.u_sweep.groups_q[4]``
+     - 1,792
 
-``synth-unit-loc`` fails its hold check at the fast corner by 1.9 ps. The write-data
-register of a store bank array (``u_store.g_array[0].u_array.bank_wdata_q``, a
+``synth-unit-loc`` and ``synth-unit-kes`` fail their hold check at the fast corner by
+1.9 ps. In both, the write-data register of a store bank
+(``u_loc.u_store.g_array[0].u_array.bank_wdata_q`` and ``u_kes.u_store.bank_wdata_q``, a
 ``DFFHQx4_ASAP7_75t_R`` with 48.1 ps from clock to output) drives a ``fakeram_512x8``
 write-data pin directly, and the fakeram library asks for 50 ps of hold at every
 corner. The clock is ideal at this stage, so the figure only says that the path has no
 margin of its own. ev_seq (8 ps) and ev_spad (18 ps) have the same register-to-macro
-path with a little more. The layout flow repairs hold after clock tree synthesis with
-20 ps to spare (see Floorplan of a part). The RTL is not changed for it, because a register
-that feeds a RAM pin directly is the intended structure and no register or stage split
-adds hold margin.
+path with a little more. The earlier ``synth-unit-kes`` figure of 8 ps on the same path
+came after the resizer's pre-placement sizing of every driver. The layout flow repairs
+hold after clock tree synthesis with 20 ps to spare (see Floorplan of a part). The RTL
+is not changed for it, because a register that feeds a RAM pin directly is the intended
+structure and no register or stage split adds hold margin.
 
 ``synth-unit-seq`` spends 27 of the 52 minutes of its timing step in the first arrival
 search. Its lint top has 21,162 input bits, each with its own input delay, and a sample
@@ -1079,8 +1089,8 @@ What has not been run
   SDC's port budgets, not figures from a placed neighbour.
 * The sizes of ``xform_transpose``, ``loc_scale_table`` and ``loc_deriv`` are not
   known, and those of ``kes`` and ``kes_lambda`` are estimates (see Part sizes).
-* ``synth-unit-xform``, ``synth-unit-wdma``, ``synth-unit-kes`` and ``synth-unit-fix``
-  have no figures on ``d93955c`` (see Results after synthesis).
+* ``synth-unit-xform``, ``synth-unit-wdma`` and ``synth-unit-fix`` have no figures on
+  ``d93955c`` (see Results after synthesis).
 * ``make synth`` has no figures on ``6c7f056`` or on the current RTL (see Results after
   synthesis).
 * ``make gate`` has run on the layout build's netlist only. Each top-level test has run
