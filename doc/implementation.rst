@@ -339,13 +339,13 @@ changes will move every figure.
      - 1,792
      - -1.9
    * - ``synth-unit-fix``
-     - ``3a2b597``
-     - 40,005
-     - 3,549
+     - ``d93955c``
+     - 36,484
+     - 3,422
      - 0
-     - 5,198
-     - 931
-     - 1,812
+     - 4,756
+     - 1,257
+     - 1,965
      - 47
 
 The ``make synth`` row was timed with the resizer's pre-placement buffering, before the
@@ -357,9 +357,9 @@ synthesized with two threads each, niced, on the shared machine (a load average 
 the timing step of ev_seq ran beside the later units. Every unit run on ``d93955c``
 meets 360 MHz at the slow corner, with at least 525 ps (19 % of the cycle) left before
 wires are added.
-``synth-unit-xform``, ``synth-unit-wdma`` and ``synth-unit-fix`` were not run on
-``d93955c`` in the time there was, so their rows are from earlier RTL and were timed
-with the resizer's pre-placement buffering.
+``synth-unit-xform`` and ``synth-unit-wdma`` were not run on ``d93955c`` in the time
+there was, so their rows are from earlier RTL and were timed with the resizer's
+pre-placement buffering.
 
 .. list-table::
    :header-rows: 1
@@ -433,6 +433,14 @@ with the resizer's pre-placement buffering.
      - ``u_kes.u_ctrl.lambda_lg_half_o[1]``
      - ``u_kes.u_sweep.groups_q[4]``
      - 1,792
+   * - ev_fix
+     - ``cfg_bits_i[21]``
+     - ``u_fix.candidate_q[40]``
+     - 1,257
+   * - ev_fix, reg to reg
+     - ``u_fix.pair_q[18]``
+     - ``u_fix.first_col_q[12]``
+     - 1,965
 
 ``synth-unit-loc`` and ``synth-unit-kes`` fail their hold check at the fast corner by
 1.9 ps. In both, the write-data register of a store bank
@@ -1089,8 +1097,8 @@ What has not been run
   SDC's port budgets, not figures from a placed neighbour.
 * The sizes of ``xform_transpose``, ``loc_scale_table`` and ``loc_deriv`` are not
   known, and those of ``kes`` and ``kes_lambda`` are estimates (see Part sizes).
-* ``synth-unit-xform``, ``synth-unit-wdma`` and ``synth-unit-fix`` have no figures on
-  ``d93955c`` (see Results after synthesis).
+* ``synth-unit-xform`` and ``synth-unit-wdma`` have no figures on ``d93955c`` (see
+  Results after synthesis).
 * ``make synth`` has no figures on ``6c7f056`` or on the current RTL (see Results after
   synthesis).
 * ``make gate`` has run on the layout build's netlist only. Each top-level test has run

@@ -72,12 +72,12 @@ Features not built
        ``synth-unit-spad`` netlist against about 3.5 minutes, but it has not yet been
        run on the full-size netlist. So the whole block still has no 360 MHz figure. Per
        unit on ``d93955c``, after synthesis with an ideal clock and no wire model,
-       ``synth-unit-spad``, ``-seq``, ``-rdma``, ``-csr``, ``-twid``, ``-pwr``, ``-loc``
-       and ``-kes`` meet 360 MHz with +525 ps or more at the slow corner, and all of
-       them but ``synth-unit-loc`` and ``-kes`` meet hold at the fast corner (see Timing
-       of the decode and write-out units). ``synth-unit-xform``, ``-wdma`` and ``-fix``
-       were not run on ``d93955c`` (see the implementation notes, Results after
-       synthesis).
+       ``synth-unit-spad``, ``-seq``, ``-rdma``, ``-csr``, ``-twid``, ``-pwr``,
+       ``-loc``, ``-kes`` and ``-fix`` meet 360 MHz with +525 ps or more at the slow
+       corner, and all of them but ``synth-unit-loc`` and ``-kes`` meet hold at the fast
+       corner (see Timing of the decode and write-out units). ``synth-unit-xform`` and
+       ``-wdma`` were not run on ``d93955c`` (see the implementation notes, Results
+       after synthesis).
    * - Gate-level checks
      - The gate-level reset check (``make gate-reset``) has not finished on the
        current RTL. Its Icarus compile of the flat layout-build netlist was stopped
@@ -189,21 +189,22 @@ Weaknesses found by review
        last of its four stages (``FixLatency`` 4), where they arrive, and ev_kes
        registers its buffer-port request and its ``cmd_ready_o``. ``synth-unit-kes``
        gave +970 ps before the stop change below and gives +1,466 ps on ``d93955c``, and
-       ``make synth-part-fix`` gives +656 ps on the factor path. ev_kes now sees the
-       stop through ``stop_q`` at the pass port and in ``done_o``, so a pass request can
-       still rise in the first cycle of a stop, and a stop that first rises in the done
-       cycle no longer fails that solve. ev_wdma's cancel check now uses only the slot's
-       cancel flag, and its readys and completion request come from registers (see Paths
-       through a part). An earlier ``synth-unit-wdma`` gave +512 ps, worst from
-       ``ptr_q`` to ``beat_ready_o``, with 81,491 cells and 12,569 flops, and an earlier
-       ``synth-unit-xform`` +1,319 ps. ``synth-unit-xform``, ``-wdma`` and ``-fix`` have
-       not been run since. ``synth-unit-rdma`` and ``synth-unit-loc`` now finish,
-       synthesized module by module, with +878 ps and +1,069 ps. ``synth-unit-loc`` and
-       ``synth-unit-kes`` fail hold at the fast corner by 1.9 ps. In both the write-data
-       register of a store bank feeds a ``fakeram_512x8`` pin directly (48.1 ps from
-       clock to output against the macro's 50 ps of hold), with an ideal clock. That is
-       left to the hold repair after clock tree synthesis, and ev_seq (+8 ps) and
-       ev_spad (+18 ps) have the same path with little margin.
+       ``make synth-part-fix`` gives +656 ps on the factor path and ``synth-unit-fix``
+       +1,257 ps on ``d93955c``. ev_kes now sees the stop through ``stop_q`` at the pass
+       port and in ``done_o``, so a pass request can still rise in the first cycle of a
+       stop, and a stop that first rises in the done cycle no longer fails that solve.
+       ev_wdma's cancel check now uses only the slot's cancel flag, and its readys and
+       completion request come from registers (see Paths through a part). An earlier
+       ``synth-unit-wdma`` gave +512 ps, worst from ``ptr_q`` to ``beat_ready_o``, with
+       81,491 cells and 12,569 flops, and an earlier ``synth-unit-xform`` +1,319 ps.
+       ``synth-unit-xform`` and ``-wdma`` have not been run since. ``synth-unit-rdma``
+       and ``synth-unit-loc`` now finish, synthesized module by module, with +878 ps and
+       +1,069 ps. ``synth-unit-loc`` and ``synth-unit-kes`` fail hold at the fast corner
+       by 1.9 ps. In both the write-data register of a store bank feeds a
+       ``fakeram_512x8`` pin directly (48.1 ps from clock to output against the macro's
+       50 ps of hold), with an ideal clock. That is left to the hold repair after clock
+       tree synthesis, and ev_seq (+8 ps) and ev_spad (+18 ps) have the same path with
+       little margin.
    * - Gating assertions
      - The assertions at the end of ev_top that no valid reaches a gated unit while its
        enable is low list each unit's valids by hand, so a new port must be added to
