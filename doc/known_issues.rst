@@ -254,14 +254,13 @@ Weaknesses found by review
    * - Top-level lane counts
      - The top-level tests run the default build. Other lane counts and m = 8 are
        reached at the top level only by ``make sweep`` and ``sweep-ci``, which run
-       every job type. ``make sweep`` has been started once and was stopped after
-       2 h 14 min on an overloaded machine, with no failure. The 66 runs of
-       ``m8-l4-g6``, ``m8-l4-g7``, ``m8-l8-g6``, ``m8-l8-g7``, ``m8-l16-g6``,
-       ``m8-l16-g7``, ``m8-l32-g6``, ``m8-l32-g7``, ``m16-l4-g6``, ``m16-l4-g7`` and
-       ``m16-l4-g8`` passed. At ``m16-l4-g9``, ``encode_sweep``, ``invalid_desc`` and
-       ``delta_sweep`` passed, ``verify_random`` was stopped, and ``recover_sweep`` and
-       ``repair_sweep`` did not run. ``m16-l4-g10`` to ``m16-l4-g12`` and every point of
-       ``m16-l8``, ``m16-l16`` and ``m16-l32`` were not run.
+       every job type. ``make sweep`` has not run to its end on the current RTL. Its
+       per-run targets (``make sweep-<point>-<test>``) ran at 22 of the 36 points,
+       m = 16 with 4 lanes and lg N 9 to 12 and with 8, 16 and 32 lanes and lg N 6 to
+       11, and all 132 runs passed, one seed each (see the verification plan,
+       Configuration sweep). ``m16-l8-g12``, ``m16-l16-g12`` and ``m16-l32-g12`` have
+       never run. The eight m = 8 points and ``m16-l4-g6`` to ``m16-l4-g8`` passed on
+       an earlier tree (66 runs) and have not been rerun since the RTL changed.
    * - Write checks of the testbench
      - The write check takes each job's buffers from its descriptor and the running
        job from the host interface's ordering. While no transfer is open, a write into

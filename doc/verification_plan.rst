@@ -964,26 +964,155 @@ sweep-ci`` is part of ``make test`` and runs three points:
 Both targets list every failing run and fail. The known-failures list applies to
 sweep runs too, with names such as ``sweep-m8-l4-g7-invalid_desc``.
 
-``make sweep`` has been started once, and was stopped after 2 h 14 min on an
-overloaded machine. No run failed. How far it got:
+``make sweep`` has not run to its end on the current RTL. Its runs were made point
+by point with the targets it is built from, ``make sweep-<point>-<test>``, with
+``COV_BUILD_FLAGS`` and ``COV_RUN_FLAGS`` empty as ``make sweep`` has them. Each point
+was built alone with two compile jobs (``SWEEP_BUILD_JOBS=2``) and its six runs
+followed, at most two at a time, on a machine shared with other builds (a load of 10
+to 21 on 8 cores). We took the points never run before first, the 4-lane ones, then
+8, 16 and 32 lanes one lg N at a time, so that every lane count got points before the
+largest lg N. Every run uses the seed of ``SIM_RUN_FLAGS`` (``+verilator+seed+1``).
+In 2 h 22 min, 22 of the 36 points ran, and all 132 runs passed. The times below are
+wall-clock seconds on that machine, the build as ``make`` took it (to 10 s for the
+first seven points) and the runs as the simulator reports them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 16 16 32
+
+   * - Point
+     - Build (s)
+     - Six runs (s)
+     - Longest run (s)
+     - Result
+   * - ``m16-l4-g9``
+     - 270
+     - 51
+     - 31
+     - All six passed
+   * - ``m16-l4-g10``
+     - 350
+     - 150
+     - 100
+     - All six passed
+   * - ``m16-l4-g11``
+     - 400
+     - 226
+     - 122
+     - All six passed
+   * - ``m16-l4-g12``
+     - 470
+     - 1174
+     - 488
+     - All six passed
+   * - ``m16-l8-g6``
+     - 300
+     - 8
+     - 4
+     - All six passed
+   * - ``m16-l8-g7``
+     - 220
+     - 15
+     - 10
+     - All six passed
+   * - ``m16-l8-g8``
+     - 248
+     - 23
+     - 17
+     - All six passed
+   * - ``m16-l8-g9``
+     - 190
+     - 30
+     - 18
+     - All six passed
+   * - ``m16-l8-g10``
+     - 412
+     - 110
+     - 72
+     - All six passed
+   * - ``m16-l8-g11``
+     - 351
+     - 172
+     - 102
+     - All six passed
+   * - ``m16-l16-g6``
+     - 350
+     - 11
+     - 6
+     - All six passed
+   * - ``m16-l16-g7``
+     - 297
+     - 17
+     - 10
+     - All six passed
+   * - ``m16-l16-g8``
+     - 223
+     - 27
+     - 19
+     - All six passed
+   * - ``m16-l16-g9``
+     - 223
+     - 39
+     - 21
+     - All six passed
+   * - ``m16-l16-g10``
+     - 445
+     - 148
+     - 99
+     - All six passed
+   * - ``m16-l16-g11``
+     - 516
+     - 213
+     - 117
+     - All six passed
+   * - ``m16-l32-g6``
+     - 320
+     - 10
+     - 5
+     - All six passed
+   * - ``m16-l32-g7``
+     - 374
+     - 27
+     - 18
+     - All six passed
+   * - ``m16-l32-g8``
+     - 250
+     - 37
+     - 24
+     - All six passed
+   * - ``m16-l32-g9``
+     - 344
+     - 79
+     - 42
+     - All six passed
+   * - ``m16-l32-g10``
+     - 563
+     - 137
+     - 89
+     - All six passed
+   * - ``m16-l32-g11``
+     - 518
+     - 277
+     - 151
+     - All six passed
+
+``verify_random`` is the longest run at every point.
+
+These points have not run on the current RTL:
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
    * - Points
-     - Result
+     - State
+   * - ``m16-l8-g12``, ``m16-l16-g12``, ``m16-l32-g12``
+     - Never run.
    * - ``m8-l4-g6``, ``m8-l4-g7``, ``m8-l8-g6``, ``m8-l8-g7``, ``m8-l16-g6``,
        ``m8-l16-g7``, ``m8-l32-g6``, ``m8-l32-g7``, ``m16-l4-g6``, ``m16-l4-g7``,
        ``m16-l4-g8``
-     - Every run passed (66 runs).
-   * - ``m16-l4-g9``
-     - ``encode_sweep``, ``invalid_desc`` and ``delta_sweep`` passed.
-       ``verify_random`` was stopped, and ``recover_sweep`` and ``repair_sweep`` did
-       not run.
-   * - ``m16-l4-g10`` to ``m16-l4-g12``, every point of ``m16-l8``, ``m16-l16`` and
-       ``m16-l32``
-     - Not run.
+     - Every run passed on an earlier tree (66 runs), in a ``make sweep`` that was
+       stopped after 2 h 14 min. Not rerun since the RTL changed.
 
 Gate-level tests
 ----------------
