@@ -691,6 +691,13 @@ erasures whenever 2e + f <= T. Beyond that bound it either corrects the stripe o
 completes as FAILED, and it never writes a tile that failed its check. The solve
 limit in the descriptor is raised to floor((T - f)/2) when it is lower.
 
+With n - k = 1 no solve can locate a shard, because 2e + f <= 1 leaves e = 0. A
+failing column then costs one solve, which fails. VERIFY completes MISMATCH with no
+suspects and UNLOCATED set, and its solves count the failing columns (up to 255). REPAIR with no
+shard marked erased completes FAILED at its first failing column, with one solve, or
+with none when the descriptor's limit is 0. With the one erased shard marked, REPAIR
+rebuilds it and has no check left, so it completes OK.
+
 RECOVER checks every column it rebuilds in the same way. A column whose kept shards
 are not consistent with any codeword (a shard is corrupt but not marked) fails the
 check, and RECOVER then completes as FAILED without writing that tile or any later

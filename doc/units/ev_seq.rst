@@ -395,6 +395,12 @@ of erased shards after the pointer list. ev_loc fails a solve that would push ``
 past T. The ownership of the pass port moves to ev_kes from the KES command to its
 done and to ev_loc from each ev_loc command to its done.
 
+At T = 1 no KES command is sent, because ev_kes takes lg T from 1 and a key equation
+with one coefficient locates nothing. Once the write-out of the previous tile has
+finished, the solve is counted and fails at once, so the stripe stops as FAILED. The
+limit is checked first, as for any solve, so a limit of 0 fails the stripe with no
+solve counted.
+
 VERIFY
 ------
 
@@ -450,7 +456,10 @@ the first swap waits for it. Per tile:
    * - 8
      - On a successful solve, LocRoots, which marks the new roots in B. Four cycles
        after its done, LocBuild with the grown B. A failed solve, or a LocRoots that
-       fails or finds nothing new, sets UNLOCATED and leaves B as it was.
+       fails or finds nothing new, sets UNLOCATED and leaves B as it was. At T = 1
+       steps 7 and 8 send nothing. The solve is counted as a failed one and sets
+       UNLOCATED, because ev_kes takes lg T from 1 and one coefficient locates
+       nothing.
    * - 9
      - The current column moves past the solved one. The tile is done after its last
        column, and otherwise goes back to step 3.
@@ -468,8 +477,9 @@ as unlocated, as the host interface specifies and the reference model does.
 
 The job ends OK when no tile reported a column, and MISMATCH otherwise. The record
 carries ``|B|`` as the bad-shard count, the number of KES commands as the solves (counted
-up to 255) and UNLOCATED. Aborts and errors stop the runner in any state as for the
-other jobs, and a solve in progress is cut short (see Errors, abort and drain).
+up to 255, with each failing column at T = 1 counted as one) and UNLOCATED. Aborts and
+errors stop the runner in any state as for the other jobs, and a solve in progress is
+cut short (see Errors, abort and drain).
 
 For example, in the (1024, 960) stripe where shard 3 is wrong only at symbol 0 and
 shard 9 only at symbol 1, the first check (f = 0) reports column 0, whose solve marks

@@ -162,6 +162,13 @@ module ev_seq_dec_tile #(
   assign last_chunk = (IndexWidth'(chunk_q) == last_chunk_i);
   assign xf_handshake = xf_valid_q && xf_ready_i;
 
+  // At T = 1 a key equation locates nothing (2e + f <= 1 gives e = 0), so the solve fails
+  // without a command to ev_kes, which takes lg T from 1 only. It still counts.
+  logic no_solver;
+
+  assign no_solver = run_i && (cmp_q == CmpSolve) && (solves_q != limit_q) && !write_busy_i &&
+      !coef_busy_i && (lg_t_i == '0);
+
   always_comb begin
     kes_o = '0;
     kes_o.lg_t = lg_t_i;
@@ -206,14 +213,15 @@ module ev_seq_dec_tile #(
       if (first_build_i) begin
         limit_q <= (solve_limit_i > floor_limit) ? solve_limit_i : floor_limit;
       end
-      // Every solve counts, including one that fails
       if (kes_valid_q && kes_ready_i) begin
         kes_valid_q <= 1'b0;
-        own_kes_q <= 1'b1;
-        solves_q <= solves_q + 8'd1;
+        own_kes_q   <= 1'b1;
       end else if (kes_done_valid_i) begin
         own_kes_q <= 1'b0;
       end
+
+      // Every solve counts, including one that fails
+      if ((kes_valid_q && kes_ready_i) || no_solver) solves_q <= solves_q + 8'd1;
 
       fix_clear_q <= 1'b0;
       fail_q <= 1'b0;
@@ -381,6 +389,9 @@ module ev_seq_dec_tile #(
           if (!run_i) begin
             cmp_q <= CmpIdle;
           end else if (solves_q == limit_q) begin
+            fail_q <= 1'b1;
+            cmp_q  <= CmpIdle;
+          end else if (no_solver) begin
             fail_q <= 1'b1;
             cmp_q  <= CmpIdle;
           end else if (!write_busy_i && !coef_busy_i) begin

@@ -189,6 +189,12 @@ module ev_seq_verify #(
   assign rows_t = (RowWidth + 1)'(1) << lg_t_i;
   assign explained = (bad_count_i >= IndexWidth'(rows_t));
 
+  // At T = 1 a key equation locates nothing, so a failing column counts as a failed solve
+  // without a command to ev_kes, which takes lg T from 1 only
+  logic no_solver;
+
+  assign no_solver = run_i && (ver_q == VerSolve) && (lg_t_i == '0);
+
   // Handshakes
   logic load_handshake;
   logic loc_handshake;
@@ -416,14 +422,15 @@ module ev_seq_verify #(
       mismatch_q <= 1'b0;
       unlocated_q <= 1'b0;
     end else begin
-      // The record's solve count stops at 255
       if (kes_handshake) begin
         kes_valid_q <= 1'b0;
         own_kes_q   <= 1'b1;
-        if (solves_q != 8'hFF) solves_q <= solves_q + 8'd1;
       end else if (kes_done_valid_i) begin
         own_kes_q <= 1'b0;
       end
+
+      // The record's solve count stops at 255
+      if ((kes_handshake || no_solver) && solves_q != 8'hFF) solves_q <= solves_q + 8'd1;
 
       fix_clear_q <= 1'b0;
       if (xf_handshake) xf_valid_q <= 1'b0;
@@ -523,6 +530,9 @@ module ev_seq_verify #(
         VerSolve: begin
           if (!run_i) begin
             ver_q <= VerIdle;
+          end else if (no_solver) begin
+            unlocated_q <= 1'b1;
+            ver_q <= VerNext;
           end else if (passes_idle_i && !coef_busy_i) begin
             kes_valid_q <= 1'b1;
             ver_q <= VerKes;
