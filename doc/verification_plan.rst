@@ -590,6 +590,16 @@ strobes.
        0 is raised to four, which is one short: FAILED after four solves with
        nothing written. A limit of five corrects the stripe.
      -
+   * - ``one_parity``
+     - n - k = 1, where no solve can locate a shard. VERIFY: a clean (17, 16), one
+       bad shard of (17, 16), two bad shards in one column and two in two columns of
+       (43, 42), and two in two tiles of (223, 222), each MISMATCH with no suspects,
+       a solve per failing column and UNLOCATED. REPAIR: one error of (17, 16) with
+       a limit of 0 (FAILED, no solve), one error of (43, 42) with a limit of 1 and
+       two errors in tile 1 of (223, 222) with a limit of 2 (FAILED after one solve),
+       one erased data shard of (17, 16) and the erased parity shard of (43, 42) (OK),
+       and one erasure with one error, whose outcome the model gives.
+     -
    * - ``repair_prefetch``
      - (256, 192) with four 512-column tiles and 20 erased. Five shards are bad in
        tile 1 and again in tile 2, and write responses come 300 to 400 cycles late,

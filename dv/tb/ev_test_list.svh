@@ -59,6 +59,7 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
   ev_test_stop_states_reset stop_states_reset;
   ev_test_stop_states_repair_solve stop_states_repair_solve;
   ev_test_mixed_random mixed_random;
+  ev_test_one_parity one_parity;
   case (test_name)
     "encode_perf": begin
       encode_perf = new(env);
@@ -239,6 +240,10 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
     "verify_past_t": begin
       verify_past_t = new(env);
       return verify_past_t;
+    end
+    "one_parity": begin
+      one_parity = new(env);
+      return one_parity;
     end
     "stop_states_encode": begin
       stop_states_encode = new(env);

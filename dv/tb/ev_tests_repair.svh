@@ -289,3 +289,120 @@ class ev_test_repair_prefetch extends ev_repair_test;
     expect_repaired(job, shards);
   endtask
 endclass
+
+// n - k = 1, where no key equation can locate an error. VERIFY with one bad shard,
+// two in one column, two over two columns and two over two tiles gives MISMATCH
+// with no suspects, a solve per failing column and UNLOCATED. REPAIR with one
+// error fails, after one solve or at a limit of 0, and one erasure is rebuilt.
+class ev_test_one_parity extends ev_verify_test;
+  function new(ev_env env);
+    super.new(env, "one_parity");
+  endfunction
+
+  // FAILED with nothing located and nothing written
+  function void expect_failed(ev_job job, int unsigned solves);
+    if (!built) return;
+    check_outcome(job, ev_pkg::CplFailed, 0);
+    if (job.done && (job.record.solves != solves || job.record.bad_count != 0)) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s: %0d solves and %0d bad shards, the test needs %0d and 0",
+                       job.name,
+                       job.record.solves,
+                       job.record.bad_count,
+                       solves
+                       ));
+    end
+  endfunction
+
+  virtual task body();
+    ev_job clean;
+    ev_job one_bad;
+    ev_job one_column;
+    ev_job two_columns;
+    ev_job two_tiles;
+    ev_job error_at_limit;
+    ev_job error_solved;
+    ev_job error_tile_1;
+    ev_job erasure;
+    ev_job erased_parity;
+    ev_job erasure_and_error;
+    int unsigned none[$];
+    int unsigned chosen[$];
+    int unsigned tile;
+    start_host();
+
+    // VERIFY
+    clean = stripe_job("t1_clean", ev_pkg::OpVerify, 17, 0, 64);
+    submit(clean, 0);
+    one_bad = stripe_job("t1_one_bad", ev_pkg::OpVerify, 17, 0, 64);
+    corrupt_symbol(one_bad, 5, 3);
+    submit(one_bad, 1);
+    one_column = stripe_job("t1_two_in_one_column", ev_pkg::OpVerify, 43, 0, 128);
+    corrupt_symbol(one_column, 2, 7);
+    corrupt_symbol(one_column, 42, 7);
+    submit(one_column, 2);
+    two_columns = stripe_job("t1_two_columns", ev_pkg::OpVerify, 43, 0, 128);
+    corrupt_symbol(two_columns, 4, 1);
+    corrupt_symbol(two_columns, 30, 50);
+    submit(two_columns, 3);
+    tile = model.half_symbols >> ev_job_model::lg_ceil(223);
+    two_tiles = stripe_job("t1_two_tiles", ev_pkg::OpVerify, 223, 0, bytes_of(tile + 5));
+    corrupt_symbol(two_tiles, 100, 3);
+    corrupt_symbol(two_tiles, 222, tile + 2);
+    submit(two_tiles, 4);
+
+    // REPAIR
+    error_at_limit = stripe_job("t1_error_limit_0", ev_pkg::OpRepair, 17, 0, 64);
+    corrupt_symbol(error_at_limit, 6, 2);
+    error_at_limit.solve_limit = 0;
+    host.submit(error_at_limit, 5);
+    error_solved = stripe_job("t1_error_limit_1", ev_pkg::OpRepair, 43, 0, 128);
+    corrupt_symbol(error_solved, 11, 40);
+    error_solved.solve_limit = 1;
+    host.submit(error_solved, 6);
+    error_tile_1 = stripe_job("t1_errors_tile_1", ev_pkg::OpRepair, 223, 0, bytes_of(tile + 5));
+    corrupt_symbol(error_tile_1, 9, tile + 1);
+    corrupt_symbol(error_tile_1, 200, tile + 4);
+    error_tile_1.solve_limit = 2;
+    host.submit(error_tile_1, 7);
+    erasure = stripe_job("t1_erasure", ev_pkg::OpRepair, 17, 0, 64);
+    chosen  = '{9};
+    erase_shards(erasure, chosen);
+    host.submit(erasure, 0);
+    erased_parity = stripe_job("t1_erased_parity", ev_pkg::OpRepair, 43, 0, 128);
+    chosen = '{42};
+    erase_shards(erased_parity, chosen);
+    erased_parity.solve_limit = 1;
+    host.submit(erased_parity, 1);
+
+    // Beyond the bound the erasure leaves no check, so the model alone gives the outcome
+    erasure_and_error = stripe_job("t1_erasure_and_error", ev_pkg::OpRepair, 17, 0, 64);
+    chosen = '{3};
+    erase_shards(erasure_and_error, chosen);
+    corrupt_symbol(erasure_and_error, 10, 20);
+    host.submit(erasure_and_error, 2);
+    host.wait_done(budget);
+
+    expect_clean(clean);
+    expect_outcome(one_bad, none, 1, 1);
+    expect_outcome(one_column, none, 1, 1);
+    expect_outcome(two_columns, none, 2, 1);
+    expect_outcome(two_tiles, none, 2, 1);
+    check_no_shard_writes();
+    expect_failed(error_at_limit, 0);
+    expect_failed(error_solved, 1);
+    expect_failed(error_tile_1, 1);
+    expect_repaired(erasure, none);
+    expect_repaired(erased_parity, none);
+    if (built && erasure_and_error.done) begin
+      ev_tb_log::info(name, $sformatf(
+                      "%s: %s, %0d bad shards, %0d solves (model: %s)",
+                      erasure_and_error.name,
+                      erasure_and_error.seen_status.name(),
+                      erasure_and_error.record.bad_count,
+                      erasure_and_error.record.solves,
+                      erasure_and_error.prediction.status.name()
+                      ));
+    end
+  endtask
+endclass
