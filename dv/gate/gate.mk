@@ -1,5 +1,5 @@
 # Gate-level checks of the synthesized netlist (outside CI): one ENCODE and one RECOVER
-# top-level test in Verilator, and the reset check from X in Icarus.
+# top-level test in Verilator, and the reset check from X in Icarus with its self-test.
 # GATE_BUILD=top takes the netlist of make synth (the default build) and
 # GATE_BUILD=layout the netlist of make synth-layout (4 lanes, n up to 256).
 
@@ -34,9 +34,9 @@ GATE_TESTS = half_rate recover_random
 GATE_ARGS_recover_random = +jobs=2
 GATE_TIMEOUT = 7200
 
-.PHONY: gate gate-tools gate-reset synth-layout $(addprefix gate-test-,$(GATE_TESTS))
+.PHONY: gate gate-tools gate-reset gate-reset-selftest synth-layout $(addprefix gate-test-,$(GATE_TESTS))
 
-gate: gate-reset $(addprefix gate-test-,$(GATE_TESTS))
+gate: gate-reset gate-reset-selftest $(addprefix gate-test-,$(GATE_TESTS))
 
 gate-tools:
 	@for tool in yosys $(VERILATOR) iverilog vvp; do \
@@ -100,13 +100,35 @@ $(GATE_DIR)/ev_gate_controls.svh: rtl/pkg/ev_pkg.sv dv/gate/ev_gate_controls.sv
 	grep -q EV_GATE_CHECK_CONTROLS $@.tmp
 	mv $@.tmp $@
 
-# Icarus keeps every net and flop at X until it is driven, unlike Verilator
-gate-reset: $(GATE_FLAT) $(GATE_DIR)/ev_gate_controls.svh dv/gate/tb_gate_reset.sv | gate-tools
-	iverilog -g2012 -o $(GATE_DIR)/tb_gate_reset -I$(GATE_DIR) -s tb_gate_reset \
-		dv/gate/tb_gate_reset.sv $(GATE_FLAT) $(GATE_MODELS) > $(GATE_DIR)/reset_build.log 2>&1 \
-		|| { tail -20 $(GATE_DIR)/reset_build.log; exit 1; }
-	@log=$(GATE_DIR)/reset.log; \
-	timeout $(GATE_TIMEOUT) vvp -n $(GATE_DIR)/tb_gate_reset > $$log 2>&1; status=$$?; \
-	grep -E '^(PASS|FAIL|ERROR)' $$log | head -40; \
-	if [ $$status -ne 0 ] || ! grep -q '^PASS gate_reset' $$log; then \
-		echo "gate-reset: FAIL (exit $$status, log $$log)"; exit 1; fi
+# Icarus keeps every net and flop at X until it is driven, unlike Verilator. It takes the
+# flow's netlist unchanged, with the platform's cell models read where the flow installed
+# them. The platform's clock gate replaces the project's model, which has the same name.
+GATE_CELL_MODELS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_,\
+	AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v \
+	SEQ_RVT_TT_220101.v)
+GATE_MACRO_MODELS = $(filter-out %/ICGx1_ASAP7_75t_R.sv,$(GATE_MODELS))
+GATE_RESET = EV_GATE_MACROS="$(GATE_MACRO_MODELS)" EV_GATE_CELLS="$(GATE_CELL_MODELS)" \
+	EV_GATE_TIMEOUT=$(GATE_TIMEOUT) dv/gate/gate_reset.sh
+
+gate-reset: $(GATE_NETLIST) $(GATE_DIR)/ev_gate_controls.svh dv/gate/tb_gate_reset.sv | gate-tools
+	$(GATE_RESET) $(GATE_NETLIST) $(GATE_TOP_$(GATE_BUILD)) $(GATE_DIR)/reset $(GATE_DIR)
+
+# Self-test of the reset check: a copy of the netlist whose flop behind one control output
+# has lost its reset must fail it, with that output reported
+GATE_PLANT_CONTROL ?= m_axi_req_o.aw_valid
+
+gate-reset-selftest: $(GATE_NETLIST) $(GATE_DIR)/ev_gate_controls.svh dv/gate/tb_gate_reset.sv \
+		| gate-tools
+	@rm -rf $(GATE_DIR)/selftest
+	@mkdir -p $(GATE_DIR)/selftest
+	@bit=$$(grep -oE '"$(GATE_PLANT_CONTROL)", [a-z_]+\[[0-9]+\]' $(GATE_DIR)/ev_gate_controls.svh \
+		| sed -e 's/.*, //'); \
+	test -n "$$bit" || { echo "gate-reset-selftest: no control $(GATE_PLANT_CONTROL)"; exit 1; }; \
+	$(PYTHON) dv/gate/gate_plant.py $(GATE_NETLIST) "$$bit" $(GATE_DIR)/selftest/planted.v || exit 1; \
+	$(GATE_RESET) $(GATE_DIR)/selftest/planted.v $(GATE_TOP_$(GATE_BUILD)) $(GATE_DIR)/selftest \
+		$(GATE_DIR) > $(GATE_DIR)/selftest/check.log 2>&1; \
+	cat $(GATE_DIR)/selftest/check.log; \
+	if ! grep -q '^FAIL gate_reset' $(GATE_DIR)/selftest/reset.log 2>/dev/null \
+		|| ! grep -qE '^ERROR .*: $(GATE_PLANT_CONTROL) is' $(GATE_DIR)/selftest/reset.log; then \
+		echo "gate-reset-selftest: FAIL (the planted fault was not reported)"; exit 1; fi; \
+	echo "gate-reset-selftest: PASS (gate-reset fails on the planted $(GATE_PLANT_CONTROL))"
