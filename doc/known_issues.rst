@@ -79,13 +79,17 @@ Features not built
        ABC, and the ev_spad and ev_seq figures are older (see the implementation notes,
        Synthesis).
    * - Gate-level checks
-     - The gate-level reset check (``make gate-reset``) has not finished on the
-       current RTL. Its Icarus compile of the flat layout-build netlist was stopped
-       after 47 minutes. The two top-level gate-level tests (``gate-test-half_rate``
-       and ``gate-test-recover_random``, ``GATE_BUILD=layout``) pass on that netlist,
-       one seed each, and the full-size netlist has not been simulated. The
-       gate-level tests use the project's macro models, which the RTL tests never
-       use, so a tiling fault in the RAM wrapper would first show there.
+     - Every gate-level check has run on the layout build's netlist only, from
+       ``make synth-layout``. Both top-level tests pass on it with one seed each, and
+       the reset check passes. The full-size netlist of ``make synth`` has not been
+       simulated. Its reset check was not started because the machine was too loaded
+       for it, and the Verilator tests were not tried on it. The reset check holds
+       every input idle, so it says nothing of a control that turns unknown once
+       traffic starts. It also misses a flop without reset that loads a known value
+       during reset (the flop of ``qacceptn_o`` is one). Icarus uses the platform's
+       clock-gate model and Verilator the project's. The gate-level tests use the
+       project's macro models, which the RTL tests never use, so a tiling fault in
+       the RAM wrapper would first show there.
    * - Coverage shortfalls
      - The 94 runs of one ``make ci`` on the current RTL, read as ``make coverage``
        reads them, give 95.4 % of lines and 96.0 % of branches over the whole block and

@@ -988,13 +988,84 @@ overloaded machine. No run failed. How far it got:
 Gate-level tests
 ----------------
 
-``make gate`` runs two top-level tests on a synthesized netlist, outside CI (see the
-implementation notes, Gate-level checks). ``gate-test-half_rate`` (ENCODE) and
-``gate-test-recover_random`` (RECOVER, two jobs) pass on the layout build's
-synthesized netlist (``make gate GATE_BUILD=layout``), one seed each, in 23,233 and
-34,736 cycles. The reset check from X (``make gate-reset``) has not finished, because
-its Icarus compile of the flat netlist was stopped after 47 minutes. The full-size
-netlist has not been run.
+``make gate`` runs a synthesized netlist outside CI (see the implementation notes,
+Gate-level checks). Two top-level tests run in Verilator on the netlist with every cell
+replaced by its function from the libraries: ``gate-test-half_rate`` (ENCODE) and
+``gate-test-recover_random`` (RECOVER, two jobs).
+
+The reset check ``gate-reset`` runs in Icarus, which keeps every net and flop at X until
+it is driven. Icarus reads the flow's netlist as written, with the platform's ASAP7 cell
+models (``platforms/asap7/verilog/stdcell`` of the flow, read in place) and the
+project's macro models. The platform's clock-gate model stands in for the project's,
+which has the same name. Before compiling, the check fails if the netlist or any model
+contains an ``initial`` block or a declaration with an initial value, or a model a
+two-state variable. The platform's flops are tables without an initial state, so they
+start at X. The testbench then does the following, with every input idle and known:
+
+#. It clocks the netlist for two cycles with reset deasserted. At least one control
+   output must be X at this point, or the run fails, because a netlist that does not
+   start from X proves nothing.
+#. It holds ``rst_ni`` low for eight cycles and releases it.
+#. In each of the 32 cycles after the release, every control output must be 0 or 1.
+   These are the AXI and AXI4-Lite valids and readys, every interrupt line,
+   ``qacceptn_o``, ``qdeny_o`` and ``qactive_o``.
+
+``gate-reset-selftest`` shows that the check can fail. ``dv/gate/gate_plant.py`` writes
+a copy of the netlist into the build folder in which the flop nearest to one control
+output (by default ``m_axi_req_o.aw_valid``, which comes from
+``u_wdma.u_issue.aw_valid_o``) has its reset and set pins tied high. The self-test
+passes only if the reset check then fails and names that output. The tool looks past
+the output gates, because every AXI valid is ANDed with the synchronized reset, which
+hides an unknown flop in the first cycle after reset ends. A flop without reset is only
+seen when its next value depends on its own state or on other state without reset. The
+flop of ``qacceptn_o``, for example, loads a known value during the reset cycles, so the
+check passes on a copy with its reset removed, and
+``make gate-reset-selftest GATE_PLANT_CONTROL=qacceptn_o`` fails.
+
+The earlier form of the reset check compiled the flat netlist of the Verilator build,
+which did not finish in 47 minutes. The compile spends that time in Icarus's
+elaboration. It names the event of each ``always`` block by searching every event of
+the same module in turn, so one module holding all 55,594 flops takes quadratic time.
+A compile of that netlist on ``d93955c``, stopped after 10 minutes (about 2 minutes of
+CPU time on a loaded machine), was still elaborating, and each of three stack samples of it was
+in that search. In the flow's netlist every flop is a cell instance of its own, and the whole
+compile takes about a minute.
+
+Results on the layout build's netlist (``GATE_BUILD=layout``) from ``make
+synth-layout`` on ``d93955c``, which has 383,540 cells, 55,594 of them flops. Each
+test ran once, with one seed. The Verilator build of the testbench took 22 minutes
+with two jobs, after 2.5 minutes of flattening in Yosys.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 34 22
+
+   * - Target
+     - Result
+     - Figures
+     - Time
+   * - ``gate-test-half_rate``
+     - PASS
+     - 23,255 cycles
+     - 5 s run
+   * - ``gate-test-recover_random``
+     - PASS
+     - 34,772 cycles
+     - 7 s run
+   * - ``gate-reset``
+     - PASS
+     - 21 control bits X before reset, none in the 32 cycles after it
+     - 63 s compile (4.3 GB), 70 s run (1.6 GB)
+   * - ``gate-reset-selftest``
+     - PASS
+     - ``m_axi_req_o.aw_valid`` X from the second cycle after reset
+     - 92 to 109 s
+
+The full-size netlist of ``make synth`` on ``d93955c`` (811,544 cells in 352 modules,
+80,163 of them flops) has not been simulated. The reset check was to run on it in
+Icarus (``make gate-reset``) only with more than 14 GB of memory free and a load under 8,
+and between 13:02 and 13:40 UTC the machine showed 0 to 13 GB free at a load of 8.6 to
+21, so it was not started. The Verilator tests were not tried on it.
 
 Coverage
 --------
