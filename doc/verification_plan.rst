@@ -1064,8 +1064,8 @@ with two jobs, after 2.5 minutes of flattening in Yosys.
 The full-size netlist of ``make synth`` on ``d93955c`` (811,544 cells in 352 modules,
 80,163 of them flops) has not been simulated. The reset check was to run on it in
 Icarus (``make gate-reset``) only with more than 14 GB of memory free and a load under 8,
-and between 13:02 and 13:40 UTC the machine showed 0 to 13 GB free at a load of 8.6 to
-21, so it was not started. The Verilator tests were not tried on it.
+and between 13:02 and 14:00 UTC, polled every 30 seconds, the machine showed 0 to 11 GB
+free at a load of 8.6 to 21.5, so it was not started. The Verilator tests were not tried on it.
 
 Coverage
 --------
