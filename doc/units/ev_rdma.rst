@@ -330,7 +330,9 @@ Each module ends with its concurrent assertions. Together they check that:
 * no scratchpad write is presented in the cycle after ``job_stop_i``, and no write
   is loaded in the cycle of the stop;
 * a slot count stays in range, ``load_done`` never fires while ``idle_o`` is high,
-  and a job never starts with loads in progress;
+  and a job never starts with loads in progress. A descriptor beat in the R FIFO
+  is not a load here, because a fetch belongs to no job and can return in the
+  cycle of a job start;
 * a row base address is even, a pointer-list address is 8-byte aligned and a
   descriptor address is 64-byte aligned;
 * the build configuration is legal (``ev_pkg::cfg_legal``).

@@ -667,9 +667,15 @@ module ev_rdma #(
       valid_q[head] |-> count_q[head] <= CountWidth'(Cfg.max_reads + 4))
   else $error("ev_rdma: slot count out of range");
 
+  // A descriptor fetch belongs to no job and can return in the cycle of a job start, so
+  // a descriptor beat at the head of the R FIFO does not count as a load in progress
+  logic load_returning;
+
+  assign load_returning = ptr_valid || data_valid || (ret_busy && ctx_rd.dest != DestDesc);
+
   a_start_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_start_i |-> (valid_q == '0) && !ret_busy && !align_busy && !wrmux_busy)
+      job_start_i |-> (valid_q == '0) && !load_returning && !align_busy && !wrmux_busy)
   else $error("ev_rdma: job started with loads in progress");
 
   a_no_write_after_stop :
