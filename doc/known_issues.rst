@@ -111,17 +111,13 @@ Failing tests
    * - Test
      - Reason
    * - ``mixed_random``
-     - Two engine assertions stop the run, both on legal descriptors. In the run of
-       ``make tb-test-mixed_random``, which gives no ``+seed``, ev_rdma's
-       ``a_start_when_idle`` (job started with loads in progress) fires at cycle
-       75,916, 13 cycles after a REPAIR (40, 38) with three shards marked erased, more
-       than n - k, has completed INVALID after its pointer list. No abort or pause had
-       been issued by then. With ``+seed=5``, 6, 8, 9 and 12, ev_kes_ctrl's command
-       check (lg T outside 1 to 8) fires when a VERIFY or REPAIR of n - k = 1 meets a
-       column that is not a codeword, for example VERIFY (43, 42) with two bad shards or
-       REPAIR (223, 222) with two. The host interface asks for a MISMATCH record from
-       such a VERIFY, and for FAILED or a corrected stripe from such a REPAIR. No other
-       test runs VERIFY or REPAIR at n - k = 1 with a bad column.
+     - With ``+seed=5``, 6, 8, 9 and 12, ev_kes_ctrl's command check (lg T outside 1
+       to 8) fires when a VERIFY or REPAIR of n - k = 1 meets a column that is not a
+       codeword, for example VERIFY (43, 42) with two bad shards or REPAIR (223, 222)
+       with two. The host interface asks for a MISMATCH record from such a VERIFY, and
+       for FAILED or a corrected stripe from such a REPAIR. No other test runs VERIFY
+       or REPAIR at n - k = 1 with a bad column. The run of
+       ``make tb-test-mixed_random``, which gives no ``+seed``, passes.
 
 Missed or reduced figures
 -------------------------
