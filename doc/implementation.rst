@@ -542,15 +542,25 @@ generic gates module by module (165,208 in all), ev_loc divides as follows:
 Gate-level checks
 -----------------
 
-``make gate`` runs the synthesized netlist, outside CI. Yosys reads the netlist as the flow
-wrote it, replaces every standard cell by its function from the libraries
-(``read_liberty``), flattens the result and renames its top (``dv/gate/gate_netlist.tcl``).
-The macros and the clock gate stay instances of the project's models
-(``rtl/common/asap7``). Only unused wires and the aliases of the cell pins are removed
-after flattening, so X propagates as it does through the cells. A stand-in for
-``ev_top`` (``dv/gate/ev_top_gate_wrap.sv``) gives the netlist the parameters and struct
-ports of the RTL, so the top-level testbench builds against it unchanged, with the probes
-of internal nets left out. The Verilator build and its runs collect no coverage.
+``make gate`` runs the synthesized netlist, outside CI, in two simulators. For the
+Verilator tests Yosys reads the netlist as the flow wrote it, replaces every standard
+cell by its function from the libraries (``read_liberty``), flattens the result and
+renames its top (``dv/gate/gate_netlist.tcl``). The macros and the clock gate stay
+instances of the project's models (``rtl/common/asap7``), and X propagates as it does
+through the cells. A stand-in for ``ev_top`` (``dv/gate/ev_top_gate_wrap.sv``) gives the
+netlist the parameters and struct ports of the RTL, so the top-level testbench builds
+against it unchanged, with the probes of internal nets left out. These runs collect no
+coverage.
+
+The reset check in Icarus takes the flow's netlist as it is, every flop a cell instance,
+with the platform's ASAP7 cell models where they lie and the project's macro models
+(``dv/gate/gate_reset.sh``). We do not flatten it for Icarus, because Icarus names the
+event of each ``always`` block by searching every event of its module, so its
+elaboration of one flat module with all the flops grows with the square of their
+number. Before compiling, the script fails on any ``initial`` block or initialized
+declaration in the netlist or the models, and on any two-state variable in the models.
+The platform's clock-gate model replaces the project's in this run, because both have
+the same name.
 
 .. list-table::
    :header-rows: 1
@@ -563,24 +573,27 @@ of internal nets left out. The Verilator build and its runs collect no coverage.
    * - ``gate-test-recover_random``
      - RECOVER, ``recover_random`` with two random stripes (``+jobs=2``) in Verilator.
    * - ``gate-reset``
-     - The netlist in Icarus from X, with no initial value anywhere, through eight cycles
-       of reset. Every AXI and AXI4-Lite valid and ready, every interrupt line,
-       ``qacceptn_o``, ``qdeny_o`` and ``qactive_o`` must be 0 or 1 in each of the 32
-       cycles after reset ends. Icarus cannot read ``ev_pkg``, so the bit positions
-       of these controls in the struct ports come from a small Verilator program
+     - The netlist in Icarus from X through reset. Two cycles clocked before reset must
+       leave at least one control output at X, to show that the flops do start
+       unknown. Every AXI and AXI4-Lite valid and ready, every interrupt line,
+       ``qacceptn_o``, ``qdeny_o`` and ``qactive_o`` must then be 0 or 1 in each of the 32
+       cycles after reset ends. Icarus cannot read ``ev_pkg``, so the bit positions of
+       these controls in the struct ports come from a small Verilator program
        (``dv/gate/ev_gate_controls.sv``).
+   * - ``gate-reset-selftest``
+     - The same check on a copy of the netlist in which one control's flop has its
+       reset and set tied off (``dv/gate/gate_plant.py``, ``aw_valid`` by default,
+       ``GATE_PLANT_CONTROL`` for another). It passes only if ``gate-reset`` fails on
+       that copy.
 
 ``GATE_BUILD=top`` (the default) takes the netlist of ``make synth``, and
 ``GATE_BUILD=layout`` the one of ``make synth-layout``. The testbench is then built at the
 layout build's configuration (m = 16, 4 lanes, lg N up to 8), which both tests fit. A
 missing netlist or tool fails the target.
 
-There is no full-size netlist yet (see Full-size synthesis by modules), so only the
-layout build has been checked. On ``ccd5c78``, ``make synth-layout`` gave its netlist in
-29 minutes on a machine loaded 15 to 20 on eight cores: 369,581 cells out of Yosys, of
-which 52,194 are flops, 144 ``fakeram_512x8`` and one ``fakeram_256x64``, and
-75,485 um^2 with the macros. The flat netlist takes Yosys about four minutes and 4.5 GB,
-and the Verilator build of the testbench on it 32 minutes. Both tests pass on it:
+Only the layout build's netlist has been simulated. On ``d93955c`` (the RTL of the
+gate-level files is unchanged since), ``make synth-layout`` took 31.5 minutes with two
+threads and gave 383,540 cells, of which 55,594 are flops.
 
 .. list-table::
    :header-rows: 1
@@ -592,26 +605,31 @@ and the Verilator build of the testbench on it 32 minutes. Both tests pass on it
      - Run time
    * - ``gate-test-half_rate``
      - PASS
-     - 23,233
-     - 20 s
+     - 23,255
+     - 4.8 s
    * - ``gate-test-recover_random``
      - PASS
-     - 34,736
-     - 25 s
+     - 34,772
+     - 6.8 s
    * - ``gate-reset``
-     - not finished
+     - PASS
      - 
+     - 153 s (compile 63 s at 4.3 GB, run 70 s)
+   * - ``gate-reset-selftest``
+     - PASS
      - 
+     - 92 to 109 s
 
-``gate-reset`` was stopped after 47 minutes in the Icarus compile (``ivl`` at 2.7 GB and
-44 minutes of CPU time), before the simulation started. The same compile of the netlist
-with every cell a module of its own took about 25 minutes before, so Icarus may do
-worse on the flat netlist, and the reset check may need the hierarchical one. The reset
-check has therefore not run on ``ccd5c78``.
+The Verilator build for the two tests takes 2.5 minutes of flattening and 22 minutes of
+compile with two jobs. Each test ran once, on one seed, and the cycle counts were not
+compared with an RTL run of the same commit. The full-size netlist of ``make synth``
+(811,544 cells in 352 modules, 80,163 flops) has not been simulated in either simulator,
+because the machine had no room for it beside the other runs.
 
-The cycle counts were not compared with an RTL run of the same commit. The figures
-of an RTL run at the layout configuration from before ``ccd5c78`` were 23,151 and
-34,153 cycles.
+The reset check holds every input idle, so it says nothing of a control that goes X only
+once traffic starts. It also misses a flop without a reset that loads a known value
+while reset is held: with ``GATE_PLANT_CONTROL=qacceptn_o`` the planted flop is known
+by the end of reset and ``gate-reset-selftest`` fails.
 
 Layout build
 ------------
@@ -1051,10 +1069,9 @@ figures. ``build/verif/perf`` has no instrumentation and serves
 points, and every one of them is also reached by 40 of the other top-level tests, so
 leaving it out of the data changes no figure. The three ``sweep-ci`` points each build the engine at
 their own configuration, instrumented, because their m = 8 and lane counts add to the
-figures. Each of the ten mutant rows named with a top-level test (31, 32, 36, 37 and
-59 to 64) builds its faulted copy, which converts the whole engine again and compiles
-only the grouped files that the fault changes. Rows 59 to 64 were added after the
-figures below were measured, so those figures include only the first four.
+figures. Each of the four mutant rows named with a top-level test (31, 32, 36 and 37)
+builds its faulted copy, which converts the whole engine again and compiles only the
+grouped files that the fault changes.
 
 The figures below were measured on the shared machine, with three compile jobs, a cold
 compiler cache and a load of 12 to 34 on eight cores, so the wall times are long.

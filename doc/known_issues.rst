@@ -108,20 +108,7 @@ Features not built
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``mixed_random``
-     - With ``+seed=5``, 6, 8, 9 and 12, ev_kes_ctrl's command check (lg T outside 1
-       to 8) fires when a VERIFY or REPAIR of n - k = 1 meets a column that is not a
-       codeword, for example VERIFY (43, 42) with two bad shards or REPAIR (223, 222)
-       with two. The host interface asks for a MISMATCH record from such a VERIFY, and
-       for FAILED or a corrected stripe from such a REPAIR. No other test runs VERIFY
-       or REPAIR at n - k = 1 with a bad column. The run of
-       ``make tb-test-mixed_random``, which gives no ``+seed``, passes.
+None. ``dv/tb/known_failures.txt`` is empty.
 
 Missed or reduced figures
 -------------------------

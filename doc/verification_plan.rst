@@ -269,8 +269,7 @@ Design review findings are named by their failing case. Shapes are written (n, k
        settings never changed, and ``IRQ_LINES`` and ``irq_o`` must follow the
        enabled causes. ``+jobs=N`` gives a longer run and ``+seed=N`` another
        stimulus on the same initial state. ``+solve_min_lg_t=N`` keeps VERIFY and
-       REPAIR at n - k of 2^N or more, so that a run can look past their failure at
-       n - k = 1 (see the known-issues list). A run of 48 jobs takes 20 to 75 s of
+       REPAIR at n - k of 2^N or more. A run of 48 jobs takes 20 to 75 s of
        wall time on the shared machine (``make tb-test-mixed_random`` and the
        binary run with ``+seed=1`` to ``+seed=24``).
      -

@@ -22,7 +22,7 @@ syn-tools:
 # Full-size design, default configuration. Flattened, it did not get through Yosys in
 # two hours, so the modules over SYNTH_MINIMUM_KEEP_SIZE gate equivalents are
 # synthesized as modules of their own and only the rest is flattened.
-SYN_TOP_HIER ?= SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=5000
+SYN_TOP_HIER ?= SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000
 SYN_TOP_ARGS = WORK_HOME=$(SYN_BUILD)/top DESIGN_NAME=ev_top \
 	EV_FILELISTS=$(abspath rtl/ev_top.f) EV_EXTRA_FILES= $(SYN_TOP_HIER)
 

@@ -24,6 +24,11 @@ if {$stage eq "final"} {
   set start [clock seconds]
   ev_buffer_fanout 16 BUFx4f_ASAP7_75t_R
   repair_design
+
+  # The clock is still ideal, so a flop that drives a macro pin directly meets the
+  # macro's 50 ps hold on its clock-to-output delay alone. We repair hold here, as the
+  # layout flow does after clock tree synthesis.
+  repair_timing -hold
   puts "Pre-placement buffering and sizing: [expr {[clock seconds] - $start}] s"
 }
 

@@ -52,6 +52,11 @@ source [file join [file dirname [info script]] fanout.tcl]
 ev_buffer_fanout 16 BUFx4f_ASAP7_75t_R
 repair_design
 
+# The clock is still ideal, so a flop that drives a macro pin directly meets the
+# macro's 50 ps hold on its clock-to-output delay alone. We repair hold here, as the
+# layout flow does after clock tree synthesis.
+repair_timing -hold
+
 # The worst path to each endpoint, sorted by the unit of the endpoint. A path from
 # another unit counts for its endpoint's unit and also goes into the between-units row.
 proc worst_by_unit {corner delay args} {
