@@ -31,6 +31,7 @@ ifneq ($(EV_PART_NETLIST),)
 export VERILOG_FILES = $(EV_PART_NETLIST)
 export VERILOG_INCLUDE_DIRS =
 export SYNTH_HDL_FRONTEND =
+export EV_PART_PASS = $(EV_PART_NETLIST:.v=.pass)
 endif
 # SAT-based resource sharing (the share pass) does not finish on the default build
 export SYNTH_ARGS = -noabc -noshare
@@ -75,10 +76,18 @@ export HOLD_SLACK_MARGIN = 20
 # with the default 2 um halos the gap between two macros holds no standard-cell row
 # (rows start MACRO_ROWS_HALO_X from a macro), so clock buffers placed there cannot be
 # legalized. A 6 um halo leaves an 8 um strip of rows in every gap, and the lower
-# utilization gives the area that the halos take back.
-EV_MACRO_PARTS = ev_part_spad ev_part_seq ev_part_rdma ev_part_xform_transpose \
-	ev_part_loc_store ev_part_kes
-ifneq ($(filter $(DESIGN_NAME),$(EV_MACRO_PARTS)),)
-export MACRO_PLACE_HALO = 6 6
-export CORE_UTILIZATION = 30
+# utilization gives the area that the halos take back. Every part whose netlist
+# instantiates a macro gets these settings.
+EV_PART_MACRO_HALO = 6 6
+EV_PART_MACRO_UTILIZATION = 30
+ifneq ($(EV_PART_NETLIST),)
+EV_PART_HAS_MACROS := $(shell grep -q -m1 '^ *fakeram_' $(EV_PART_NETLIST) 2>/dev/null && echo 1)
 endif
+ifeq ($(EV_PART_HAS_MACROS),1)
+export MACRO_PLACE_HALO = $(EV_PART_MACRO_HALO)
+export CORE_UTILIZATION = $(EV_PART_MACRO_UTILIZATION)
+endif
+
+# Settings of single parts, as EV_PART_SETTINGS_<part> = VARIABLE=value ...
+$(foreach setting,$(EV_PART_SETTINGS_$(DESIGN_NAME:ev_part_%=%)),\
+	$(eval export $(subst =, = ,$(setting))))

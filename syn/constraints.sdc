@@ -15,71 +15,86 @@ set out_max [expr {0.30 * $clk_period}]
 set out_min 0
 
 # Budgets at the cuts between layout parts. A path from a flop in one unit to a flop in
-# another leaves its part, crosses the top part's wiring and enters the other part, so
-# the three shares must add up to one cycle. A unit's part gets 45 % of the cycle on
-# each side of its cut ports (55 % outside) and the top part 10 % between two of its cut
-# ports (45 % outside each), so 45 + 10 + 45 = 100. A path that enters a unit's part and
-# leaves it again without a flop has no share and must be registered in the RTL. The
-# ports of a part below the top are all cuts. The top part keeps the block's own ports,
-# and the ports that expose the parts cut out of it are named after the instance path,
-# with a dot.
+# another leaves its part, crosses the wiring of the part that holds both and enters the
+# other part, so the shares must add up to one cycle: 45 % in each unit and 10 % for the
+# wiring (45 + 10 + 45 = 100). A part's own ports are cuts unless it is the top part,
+# whose own ports are the block's. The ports that a part gets for the parts nested in
+# it are named after the instance path, with a dot, and have 45 % outside, so the part
+# itself has 55 % from a flop to such a port and 10 % between two of them. Its own ports
+# have 55 % outside (45 % inside).
+#
+# A wire that goes from a part's own port straight into a nested part takes 5 % of the
+# 10 % that the parent's wiring had, since the path now crosses two levels of wiring
+# (unit 45, parent wiring 5, pass-through 5, nested unit 45). Such own ports get 50 %
+# outside, and the parent's ports to them 50 % as well. syn/partition.tcl lists both
+# kinds for every part. A path that enters a unit's part and leaves it again through
+# logic, without a flop, has no share and must be registered in the RTL.
 set cut_max [expr {0.55 * $clk_period}]
-set top_cut_max [expr {0.45 * $clk_period}]
+set nested_max [expr {0.45 * $clk_period}]
+set pass_max [expr {0.50 * $clk_period}]
 set design ""
 if {[info exists ::env(DESIGN_NAME)]} {
   set design $::env(DESIGN_NAME)
 }
-proc ev_is_cut_port {design name} {
-  if {![string match ev_part_* $design]} {
-    return 0
+set is_part [string match ev_part_* $design]
+
+array set pass_ports {}
+if {$is_part} {
+  if {![info exists ::env(EV_PART_PASS)] || ![file readable $::env(EV_PART_PASS)]} {
+    error "constraints: no list of pass-through ports for $design"
   }
-  if {$design ne "ev_part_top"} {
-    return 1
+  set pass_file [open $::env(EV_PART_PASS)]
+  foreach line [split [read $pass_file] "\n"] {
+    if {[llength $line] == 2 && [lindex $line 0] in {own nested}} {
+      set pass_ports([lindex $line 1]) 1
+    } elseif {[string trim $line] ne "" && ![string match #* $line]} {
+      error "constraints: unparsed line in $::env(EV_PART_PASS): $line"
+    }
   }
-  return [string match *.* $name]
+  close $pass_file
+}
+
+# Maximum delay outside a data port
+proc ev_port_budget {port block_max} {
+  global is_part design cut_max nested_max pass_max pass_ports
+  set name [get_property $port name]
+  regsub {\[[0-9]+\]$} $name "" base
+  if {$is_part && [info exists pass_ports($base)]} {
+    return $pass_max
+  }
+  if {$is_part && [string match *.* $name]} {
+    return $nested_max
+  }
+  if {!$is_part || $design eq "ev_part_top"} {
+    return $block_max
+  }
+  return $cut_max
 }
 
 # A layout part passes the clock on to the parts cut out of it through output ports
 # named after their clock input, which carry the clock and no data
-set block_inputs {}
-set cut_inputs {}
-foreach port [all_inputs -no_clocks] {
-  if {[ev_is_cut_port $design [get_property $port name]]} {
-    lappend cut_inputs $port
-  } else {
-    lappend block_inputs $port
-  }
-}
-set block_outputs {}
-set cut_outputs {}
+set data_inputs [all_inputs -no_clocks]
+set data_outputs {}
 foreach port [all_outputs] {
-  set name [get_property $port name]
-  if {[string match *clk_i $name]} {
-    continue
-  }
-  if {[ev_is_cut_port $design $name]} {
-    lappend cut_outputs $port
-  } else {
-    lappend block_outputs $port
+  if {![string match *clk_i [get_property $port name]]} {
+    lappend data_outputs $port
   }
 }
-set data_inputs [concat $block_inputs $cut_inputs]
-set data_outputs [concat $block_outputs $cut_outputs]
 
-if {[llength $block_inputs] > 0} {
-  set_input_delay -max $in_max -clock clk_i $block_inputs
+array set input_budget {}
+foreach port $data_inputs {
+  lappend input_budget([ev_port_budget $port $in_max]) $port
 }
-if {[llength $cut_inputs] > 0} {
-  set_input_delay -max [expr {$design eq "ev_part_top" ? $top_cut_max : $cut_max}] \
-    -clock clk_i $cut_inputs
+foreach budget [array names input_budget] {
+  set_input_delay -max $budget -clock clk_i $input_budget($budget)
 }
 set_input_delay -min $in_min -clock clk_i $data_inputs
-if {[llength $block_outputs] > 0} {
-  set_output_delay -max $out_max -clock clk_i $block_outputs
+array set output_budget {}
+foreach port $data_outputs {
+  lappend output_budget([ev_port_budget $port $out_max]) $port
 }
-if {[llength $cut_outputs] > 0} {
-  set_output_delay -max [expr {$design eq "ev_part_top" ? $top_cut_max : $cut_max}] \
-    -clock clk_i $cut_outputs
+foreach budget [array names output_budget] {
+  set_output_delay -max $budget -clock clk_i $output_budget($budget)
 }
 set_output_delay -min $out_min -clock clk_i $data_outputs
 

@@ -43,6 +43,62 @@ foreach name [array names part_path] {
   setattr -mod -set keep_hierarchy 1 ev_part_$name
 }
 
+# Ports of each partition wired straight to a partition nested in it, with no logic in
+# between. The SDC gives these pass-through wires a share of their own.
+opt_clean -purge
+array set pass {}
+foreach name [array names part_path] {
+  set module ev_part_$name
+  set pass($name) {}
+  set wires [tee -q -s result.string select -list $module/t:ev_part_* %x1 $module/x:* %i]
+  foreach wire [split [string trim $wires] "\n"] {
+    if {$wire ne ""} {
+      lappend pass($name) [string range $wire [string length $module/] end]
+    }
+  }
+}
+
+# Partitions nested directly in the chosen one, by instance path below it
+set nested {}
+foreach name [array names part_path] {
+  set path $part_path($name)
+  set prefix [expr {$part_path($part) eq "." ? "" : "$part_path($part)."}]
+  if {$name eq $part || ![string match $prefix* $path]} {
+    continue
+  }
+  set direct 1
+  foreach other [array names part_path] {
+    set between $part_path($other)
+    if {$other ne $name && $other ne $part && [string match $prefix* $between] &&
+        [string match $between.* $path]} {
+      set direct 0
+    }
+  }
+  if {$direct} {
+    lappend nested $name [string range $path [string length $prefix] end]
+  }
+}
+
+# Pass-through ports of the chosen partition: its own, and those of its nested
+# partitions under the names they get as its ports
+set pass_out [open $::env(EV_PART_PASS_OUT) w]
+puts $pass_out "# Pass-through ports of ev_part_$part, written by syn/partition.tcl"
+if {$part ne "top"} {
+  foreach port [lsort $pass($part)] {
+    if {$port ni {clk_i rst_ni}} {
+      puts $pass_out "own $port"
+    }
+  }
+}
+foreach {name instance} $nested {
+  foreach port [lsort $pass($name)] {
+    if {$port ni {clk_i rst_ni}} {
+      puts $pass_out "nested $instance.$port"
+    }
+  }
+}
+close $pass_out
+
 # The chosen partition, with its nested partitions turned into ports
 hierarchy -top ev_part_$part
 flatten

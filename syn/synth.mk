@@ -120,6 +120,8 @@ PNR_PART_SLANG = -D SYNTHESIS -D EV_ASAP7_MACROS -D EV_ASAP7_CELLS --compat=vcs 
 	$(filter-out +incdir+%,$(shell sed -e 's#//.*##' $(TOP_FILELIST))) $(LAYOUT_TOP_FILES)
 
 pnr_part_netlist = $(PNR_PART_DIR)/ev_part_$1.v
+pnr_part_pass = $(PNR_PART_DIR)/ev_part_$1.pass
+pnr_part_results = $(PNR_PART_DIR)/$1/results/asap7/ev_part_$1/base
 pnr_part_args = WORK_HOME=$(PNR_PART_DIR)/$1 DESIGN_NAME=ev_part_$1 \
 	EV_PART_NETLIST=$(abspath $(call pnr_part_netlist,$1))
 pnr_part_report = $(PNR_PART_DIR)/$1/reports/asap7/ev_part_$1/base/ev_summary_$2.txt
@@ -128,17 +130,32 @@ pnr_part_report = $(PNR_PART_DIR)/$1/reports/asap7/ev_part_$1/base/ev_summary_$2
 	$(addprefix synth-part-,$(PNR_PART_NAMES)) $(addprefix pnr-part-,$(PNR_PART_NAMES)) \
 	$(addprefix pnr-part-timing-,$(PNR_PART_NAMES))
 
+# The netlist and its list of pass-through ports are replaced only when they change, so
+# that a part synthesized before is not synthesized again by the flow
 $(addprefix pnr-part-netlist-,$(PNR_PART_NAMES)): pnr-part-netlist-%: syn-tools
 	@mkdir -p $(PNR_PART_DIR)
-	rm -f $(call pnr_part_netlist,$*)
-	EV_PARTS="$(PNR_PARTS)" EV_PART_NAME=$* EV_PART_OUT=$(call pnr_part_netlist,$*) \
+	rm -f $(PNR_PART_DIR)/ev_part_$*.new.v $(PNR_PART_DIR)/ev_part_$*.new.pass
+	EV_PARTS="$(PNR_PARTS)" EV_PART_NAME=$* EV_PART_OUT=$(PNR_PART_DIR)/ev_part_$*.new.v \
+		EV_PART_PASS_OUT=$(PNR_PART_DIR)/ev_part_$*.new.pass \
 		EV_PART_LIBS="$(PNR_PART_LIBS)" EV_PART_SLANG_ARGS="$(PNR_PART_SLANG)" \
 		nice -n 10 yosys -q -l $(PNR_PART_DIR)/ev_part_$*.log -c syn/partition.tcl >/dev/null \
 		|| { grep ERROR $(PNR_PART_DIR)/ev_part_$*.log; exit 1; }
+	@for ext in v pass; do \
+		new=$(PNR_PART_DIR)/ev_part_$*.new.$$ext; old=$(PNR_PART_DIR)/ev_part_$*.$$ext; \
+		if cmp -s $$new $$old; then rm $$new; else mv $$new $$old; echo "$$old changed"; fi; \
+	done
+	@grep -c '^own' $(call pnr_part_pass,$*) | xargs echo "ev_part_$*: pass-through ports of its own:"
+	@grep -c '^nested' $(call pnr_part_pass,$*) | xargs echo "ev_part_$*: ports to pass-through ports of nested parts:"
+
+# The port budgets are fixed when the flow reads the SDC after synthesis, so a newer
+# list of pass-through ports sends the part back to that step
+pnr_part_budgets = if [ $(call pnr_part_pass,$1) -nt $(call pnr_part_results,$1)/1_synth.sdc ]; then \
+	rm -f $(call pnr_part_results,$1)/1_synth.odb $(call pnr_part_results,$1)/1_synth.sdc; fi
 
 # Synthesis and timing of one part, for its size
 $(addprefix synth-part-,$(PNR_PART_NAMES)): synth-part-%: pnr-part-netlist-%
 	rm -f $(call pnr_part_report,$*,synth)
+	$(call pnr_part_budgets,$*)
 	$(ORFS_MAKE) $(call pnr_part_args,$*) synth
 	$(ORFS_MAKE) $(call pnr_part_args,$*) RUN_SCRIPT=$(SYN_TIMING) RUN_LOG_NAME_STEM=ev_timing run
 	$(SYN_CHECK) synth-part-$* $(call pnr_part_report,$*,synth)
@@ -146,6 +163,7 @@ $(addprefix synth-part-,$(PNR_PART_NAMES)): synth-part-%: pnr-part-netlist-%
 # One part through the whole flow, then routed timing and checks
 $(addprefix pnr-part-,$(PNR_PART_NAMES)): pnr-part-%: pnr-part-netlist-%
 	rm -f $(call pnr_part_report,$*,final)
+	$(call pnr_part_budgets,$*)
 	$(ORFS_MAKE) $(call pnr_part_args,$*) finish
 	$(MAKE) --no-print-directory pnr-part-timing-$*
 
