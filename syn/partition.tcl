@@ -105,6 +105,12 @@ flatten
 expose -evert ev_part_$part/t:ev_part_*
 hierarchy -top ev_part_$part
 opt_clean -purge
+# Small memories (FIFOs, tables below the macro threshold) go out as flops. Written as
+# memories, a wide one comes back with a write port per bit, and the flow's memory
+# passes then ran for over ten minutes on the wdma part without finishing.
+memory_collect
+memory_map
+opt_clean -purge
 # The Verilog writer has no form for a bitwise multiplexer
 bwmuxmap
 
