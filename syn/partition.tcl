@@ -44,19 +44,26 @@ foreach name [array names part_path] {
 }
 
 # Ports of each partition wired straight to a partition nested in it, with no logic in
-# between. The SDC gives these pass-through wires a share of their own.
+# between. The SDC gives these pass-through wires a share of their own. A port that is
+# assembled from several wires (a struct, say) is joined to them by plain connections,
+# which select does not follow, so these become buffers for the search only.
 opt_clean -purge
+design -save elaborated
+insbuf
 array set pass {}
 foreach name [array names part_path] {
   set module ev_part_$name
   set pass($name) {}
-  set wires [tee -q -s result.string select -list $module/t:ev_part_* %x1 $module/x:* %i]
+  set wires [tee -q -s result.string select -list $module/t:ev_part_* %x1 \
+    %x*:+\$_BUF_\[A,Y\] $module/x:* %i]
   foreach wire [split [string trim $wires] "\n"] {
     if {$wire ne ""} {
       lappend pass($name) [string range $wire [string length $module/] end]
     }
   }
 }
+
+design -load elaborated
 
 # Partitions nested directly in the chosen one, by instance path below it
 set nested {}

@@ -106,7 +106,7 @@ pnr-report:
 PNR_PARTS ?= top:. csr:u_top.u_csr spad:u_top.u_spad seq:u_top.u_seq twid:u_top.u_twid \
 	xform:u_top.u_xform xform_transpose:u_top.u_xform.u_transpose \
 	rdma:u_top.u_rdma rdma_ret:u_top.u_rdma.u_ret rdma_align:u_top.u_rdma.u_align \
-	wdma:u_top.u_wdma wdma_addr:u_top.u_wdma.u_addr \
+	wdma:u_top.u_wdma wdma_addr:u_top.u_wdma.u_addr wdma_issue:u_top.u_wdma.u_issue \
 	loc:u_top.u_loc loc_store:u_top.u_loc.u_store loc_scale_table:u_top.u_loc.u_scale_table \
 	loc_forney_table:u_top.u_loc.u_forney_table loc_deriv:u_top.u_loc.u_deriv \
 	loc_forney:u_top.u_loc.u_forney kes:u_top.u_kes kes_lambda:u_top.u_kes.u_lambda \
