@@ -55,9 +55,13 @@ a step of the flow that stops.
      - The same for one unit alone (``xform``, ``spad``, ``seq``, ``rdma``,
        ``wdma``, ``csr``, ``twid``, ``pwr``, ``loc``, ``kes``, ``fix``). The unit's
        lint top gives it the struct types of the default build.
+   * - ``make pnr-part-netlist-PART``
+     - Cuts one part of the layout build out (see Layout partition) and lists its
+       pass-through ports (see Budgets at a cut). Both files are left alone when they
+       have not changed, so the flow does not synthesize the part again.
    * - ``make synth-part-PART``
-     - Cuts one part of the layout build out (see Layout partition), synthesizes and
-       times it at both corners, and prints its size.
+     - Cuts one part out, synthesizes and times it at both corners, and prints its
+       size.
    * - ``make pnr-part-PART``
      - Takes one part through the whole flow to a routed design, then runs
        ``make pnr-part-timing-PART``.
@@ -134,8 +138,9 @@ Constraints
    * - Output delay, maximum and minimum
      - 833 ps (30 %) and 0 ps
    * - Maximum input and output delay of a port between layout parts
-     - 1,528 ps (55 %) at a unit's part and 1,250 ps (45 %) at the top part, minimum
-       as for the block's ports
+     - 1,528 ps (55 %) at a part's own ports and 1,250 ps (45 %) at the ports that a
+       part gets for the parts nested in it, 1,389 ps (50 %) at either end of a wire
+       that passes straight through a part. Minimum as for the block's ports.
    * - Output port of a layout part that passes ``clk_i`` on to a part cut out of it
      - No delay
    * - Input drive
@@ -148,9 +153,9 @@ Constraints
 
 The port budgets assume the AXI fabric and the register bus are registered on their
 side. A path from an input straight to an output gets the 1,111 ps left between the
-two budgets. A path between two units' parts crosses the top part, so its cycle is
-shared three ways: 45 % inside each unit's part and 10 % for the wiring of the top part
-(see Layout partition, Budgets at a cut).
+two budgets. A path between two units' parts crosses the part that holds both, so its
+cycle is shared three ways: 45 % inside each unit's part and 10 % for the wiring between
+them (see Layout partition, Budgets at a cut).
 
 How timing is measured
 ----------------------
@@ -579,30 +584,78 @@ flow like any design.
 Budgets at a cut
 ~~~~~~~~~~~~~~~~
 
-Every port of a part below the top is a cut, and so is every port of the top part that
-is named after an instance path (``u_top.u_csr.irq_o``, for example). A unit's part
-gives its cut ports 55 % of the cycle outside as maximum input and output delay, and
-the top part gives its cut ports 45 %, so a path from a flop in one unit to a flop in
-another has 45 % of the cycle in each unit and 10 % in the wiring between them. The
-block's own ports keep their 30 % (see Constraints). An earlier budget of 50 % on every
-cut left the wiring of the top part no time at all. We read the budgets back from the
-SDC that the flow writes for the top part (``make synth-part-top`` on ``b940b75``,
-under that earlier 50 % budget): 648 input and 832 output bits of the block at 833 ps,
-9,553 input and 10,393 output bits of cuts at 1,389 ps, and the ten clocks passed on to
-the parts without a delay. No part has been run under the present budgets.
+A part has two kinds of port. Its own ports face the part that holds it, and in the
+top part they are the block's ports, with the budgets in Constraints. The ports that
+stand for a part nested in it are named after that part's instance path, with a dot
+(``u_top.u_csr.irq_o`` in the top part, ``u_forney.start_i`` in the ``loc`` part). A path
+from a flop in one part to a flop in a sibling leaves the first part through an own
+port, crosses the parent's wiring between two nested ports and enters the second part
+through an own port. So an own port has 55 % of the cycle outside and a nested port
+45 %. Each unit keeps 45 % of the cycle and the parent's wiring 10 %, and
+45 + 10 + 45 = 100. A path from the parent's own flops into a nested part has 55 % in
+the parent.
 
-A path that enters a unit's part at one cut port and leaves it at another without
-passing a flop has no time left, so it fails at both corners whatever the flow does.
-Two kinds turned up under the 50 % budget:
+Some wires run from the top part through a unit's part straight into a part nested in
+it, with no flop on the way. The ``loc`` part passes the Forney and scale table
+requests and factors, the buffer port of its store and the bad-row map between the top
+part and its sub-parts like this. With every port of ``loc`` at 55 % such a wire was
+10 % of the cycle over its budget, because the path crosses two levels of wiring and
+only one had a share. We split the parent's 10 % between the two levels, 5 % for the
+wire through ``loc`` and 5 % for the top part:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Path from ev_fix into the Forney table
+     - Share
+     - Port
+     - Delay outside
+   * - ``fix`` part, flop to its own port
+     - 45 %
+     - ``forney_req_row_o``
+     - 1,528 ps
+   * - Top part, between two nested ports
+     - 5 %
+     - ``u_top.u_loc.forney_req_row_i``
+     - 1,389 ps
+   * - ``loc`` part, own port to nested port
+     - 5 %
+     - ``forney_req_row_i``, ``u_forney_table.rd_row_i``
+     - 1,389 ps, 1,250 ps
+   * - ``loc_forney_table`` part, own port to flop
+     - 45 %
+     - ``rd_row_i``
+     - 1,528 ps
+
+So a pass-through port has 50 % outside at both ends of the cut that it belongs to,
+and the nested end inside the passing part keeps its 45 %. ``syn/partition.tcl`` finds
+these wires before it flattens the part. A port of a part that is wired to a pin of a
+part nested in it, with no cell in between, passes through. It lists the part's own
+pass-through ports and its nested ports that lead to a pass-through port of the nested
+part in ``ev_part_PART.pass`` beside the netlist, and the SDC reads that list
+(``EV_PART_PASS``) and fails without it. A bus that passes only some of its bits counts
+whole, which only moves 5 % from the parent to the wire. The ``loc`` part has ten
+pass-through ports besides the clock and reset (``make pnr-part-netlist-loc``). In the
+top part 20 buses lead to pass-through ports (``make pnr-part-netlist-top``): those ten,
+the AXI ports of ``rdma`` and ``wdma``, which pass them on to ``rdma_ret``,
+``rdma_align`` and ``wdma_issue``, the descriptor response of ``rdma`` and the beat port
+of ``xform``, which comes from the transposer. After synthesis ``loc`` meets its
+pass-through wires with +87 ps and ``xform`` its beat port with +100 ps at the slow
+corner.
+
+A path that enters a part and leaves it again through logic, with no flop, has no share
+and fails at both corners whatever the flow does. Two kinds turned up under an earlier
+budget of 50 % on every cut:
 
 * A wire in ``ev_top`` from one unit to another. It passes through the top part from
   port to port, with only the port buffers on it.
 * A combinational path from an input to an output of a unit, such as a request valid
   passed on to the next unit in the same cycle.
 
-A combinational path through a unit needs a flop on one side of the cut in the RTL.
-The wires through the top part now have their 10 % share. The paths found so far, all
-under the 50 % budget:
+A combinational path through a unit needs a flop on one side of the cut in the RTL,
+and the wires through the top part now have their 10 % share. The paths found under
+the 50 % budget are all registered now:
 
 .. list-table::
    :header-rows: 1
@@ -648,9 +701,11 @@ Floorplan of a part
 A part is a square core at 40 % utilization with a 2 um margin, placed at a density of
 0.55. Two kinds of part get more room:
 
-* Parts with macros (``spad``, ``seq``, ``rdma``, ``xform_transpose``, ``loc_store``,
-  ``kes``, listed as ``EV_MACRO_PARTS`` in ``syn/config.mk``) get a 6 um halo around
-  each macro and 30 % utilization. The macro placer lines the macros up along one edge.
+* Parts with macros (``spad``, ``seq``, ``rdma``, ``xform_transpose``, ``loc_store``
+  and ``kes`` at present) get a 6 um halo around each macro and 30 % utilization.
+  ``syn/config.mk`` gives these settings (``EV_PART_MACRO_HALO``,
+  ``EV_PART_MACRO_UTILIZATION``) to every part whose netlist instantiates a macro, so a
+  part that gains or loses its RAMs needs no list kept by hand. The macro placer lines the macros up along one edge.
   With the platform's 2 um halos two neighbours are 4 um apart, and since the rows
   start 2 um from a macro the gap holds no row. A clock buffer placed there cannot be
   legalized, and that is where the ``seq`` part stopped in clock tree synthesis
@@ -672,132 +727,211 @@ above in each part.
 Part sizes
 ~~~~~~~~~~
 
-Cells are counted after synthesis by Yosys, before any buffering, except where the last
-column says otherwise. The rows from ``6c7f056`` and before come from
-``make synth-part-PART`` and include the pre-placement buffering. ``41faa79`` and
-``b940b75`` have the same RTL.
+The parts on ``b0e5b16`` were synthesized and timed by ``make synth-part-PART`` one at
+a time, with two threads, beside the full-size synthesis. Their cells are counted after
+the pre-placement buffering, and WC setup is the worst setup slack in ps at the slow
+corner, with an ideal clock and no wires. The other rows are older and were counted
+before any buffering unless the last column says otherwise.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 32 10 8 30
+   :widths: 18 30 10 7 9 26
 
    * - Part
      - Instance
      - Cells
      - Macros
+     - WC setup
      - Measured
    * - ``top``
      - ``ev_top_layout`` less the parts
      - 11,542
      - 0
-     - ``synth-part-top``, ``b940b75``
+     - 
+     - ``synth-part-top``, ``b940b75``, before buffering
    * - ``csr``
      - ``u_top.u_csr``
-     - 32,377
+     - 33,387
      - 0
-     - before the decode units
+     - -435
+     - ``synth-part-csr``, ``b0e5b16``
    * - ``spad``
      - ``u_top.u_spad``
      - 30,997
      - 32
+     - 
      - before the decode units
    * - ``seq``
      - ``u_top.u_seq``
-     - 27,975
+     - 32,632
      - 16
-     - ``pnr-part-seq``, ``41faa79``
+     - -799
+     - ``synth-part-seq``, ``b0e5b16``
    * - ``twid``
      - ``u_top.u_twid``
      - 5,948
      - 0
-     - before the decode units
+     - +861
+     - ``synth-part-twid``, ``b0e5b16``
    * - ``xform``
      - ``u_top.u_xform`` less the transposer
-     - 22,836
+     - 26,580
      - 0
-     - before the decode units
+     - +100
+     - ``synth-part-xform``, ``b0e5b16``
    * - ``xform_transpose``
      - ``u_top.u_xform.u_transpose``
-     - not known
+     - 11,010
      - 16
-     - not synthesized since its store moved into RAM
+     - +641
+     - ``synth-part-xform_transpose``, ``b0e5b16``
    * - ``rdma``
      - ``u_top.u_rdma`` less ret and align
-     - 32,667
+     - 34,326
      - 1
-     - before the decode units
+     - -421
+     - ``synth-part-rdma``, ``b0e5b16``
    * - ``rdma_ret``
      - ``u_top.u_rdma.u_ret``
-     - 14,526
+     - 14,434
      - 0
-     - before the decode units
+     - -525
+     - ``synth-part-rdma_ret``, ``b0e5b16``
    * - ``rdma_align``
      - ``u_top.u_rdma.u_align``
      - 10,209
      - 0
-     - before the decode units
+     - -789
+     - ``synth-part-rdma_align``, ``b0e5b16``
    * - ``wdma``
-     - ``u_top.u_wdma`` less addr
-     - 36,531
+     - ``u_top.u_wdma`` less addr and issue
+     - 40,185
      - 0
-     - ``synth-part-wdma``, ``1ce16f6``
+     - -204
+     - ``synth-part-wdma``, ``b0e5b16``
    * - ``wdma_addr``
      - ``u_top.u_wdma.u_addr``
-     - 15,312
+     - 23,301
      - 0
-     - before the decode units
+     - +494
+     - ``synth-part-wdma_addr``, ``b0e5b16``
+   * - ``wdma_issue``
+     - ``u_top.u_wdma.u_issue``
+     - 17,746
+     - 0
+     - -775
+     - ``synth-part-wdma_issue``, ``b0e5b16``
    * - ``loc``
      - ``u_top.u_loc`` less its five parts
-     - 19,633
+     - 20,317
      - 0
-     - working tree before ``6c7f056``
+     - +87
+     - ``synth-part-loc``, ``b0e5b16``
    * - ``loc_store``
      - ``u_top.u_loc.u_store``
      - 28,916
      - 64
-     - working tree before ``6c7f056``
+     - 
+     - working tree before ``6c7f056``, before buffering
    * - ``loc_scale_table``
      - ``u_top.u_loc.u_scale_table``
-     - not known
+     - 14,883
      - 0
-     - not synthesized
+     - +610
+     - ``synth-part-loc_scale_table``, ``b0e5b16``
    * - ``loc_forney_table``
      - ``u_top.u_loc.u_forney_table``
      - 27,586
      - 0
-     - working tree before ``6c7f056``
+     - 
+     - working tree before ``6c7f056``, before buffering
    * - ``loc_deriv``
      - ``u_top.u_loc.u_deriv``
-     - not known
+     - 12,027
      - 0
-     - not synthesized
+     - +575
+     - ``synth-part-loc_deriv``, ``b0e5b16``
    * - ``loc_forney``
      - ``u_top.u_loc.u_forney``
-     - 12,479
+     - 13,716
      - 0
-     - ``pnr-part-loc_forney``, ``41faa79``
+     - +637
+     - ``synth-part-loc_forney``, ``b0e5b16``
    * - ``kes``
      - ``u_top.u_kes`` less the lambda update
-     - about 27,700
+     - 27,477
      - 16
-     - estimated, see below
+     - -237
+     - ``synth-part-kes``, ``b0e5b16``
    * - ``kes_lambda``
      - ``u_top.u_kes.u_lambda``
-     - about 19,500
+     - 25,606
      - 0
-     - estimated, see below
+     - +683
+     - ``synth-part-kes_lambda``, ``b0e5b16``
    * - ``fix``
      - ``u_top.u_fix``
-     - 9,907
+     - 11,862
      - 0
-     - ``pnr-part-fix``, ``41faa79``
+     - +636
+     - ``synth-part-fix``, ``b0e5b16``
 
-ev_kes whole was over the limit, at 47,170 cells (``make synth-part-kes`` on
-``b940b75``, 40,383 on the working tree before ``6c7f056``), so its lambda update
-(``u_lambda``, with the inverter and 33 GF multipliers) is now a part of its own. The
-two sizes above are estimates. Elaborated and mapped to generic gates with the parts
-kept apart, ev_kes has 73,873 gates, of which ``u_lambda`` has 30,499, the sweep 18,436
-and the store 5,197, and we scaled the 47,170 cells by those shares.
+ev_wdma has gained its read-data and burst FIFOs, and whole it came to 57,460 cells
+(``make synth-part-wdma`` with only ``u_addr`` cut out), so its issue stage
+(``u_issue``, with the W FIFO and the ID contexts) is now a part as well. We tried
+the front end (``u_front``) first. It took the rest down to 31,388 cells but has
+combinational paths from the slot table to its item output 1,360 ps over budget, against
+775 ps for the worst such path of the issue stage, and the rest with the issue stage cut
+out is 40,185 cells, at the limit. ev_kes with its lambda update cut out is 27,477
+cells and the lambda update 25,606, so the split made on estimates holds.
+
+Every part that fails setup after synthesis does so on a path that enters it and
+leaves it again through logic, so it fails under any placement (see Budgets at a cut):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 36 18
+
+   * - Part
+     - From
+     - To
+     - WC setup (ps)
+   * - ``csr``
+     - ``axil_req_i``
+     - ``axil_pending_o``
+     - -435
+   * - ``seq``
+     - ``bad_count_i``
+     - ``kes_pass_ready_o``, ``loc_pass_ready_o``, ``pass_valid_o``
+     - -799
+   * - ``seq``
+     - ``kes_pass_i``
+     - ``pass_o``
+     - -414
+   * - ``rdma``
+     - ``m_axi_rsp_i``, ``job_stop_i``
+     - ``desc_req_ready_o``, ``load_done_valid_o``
+     - -421
+   * - ``rdma_ret``
+     - ``ctx_rd_i``
+     - ``free_valid_o``, ``desc_returned_o``
+     - -525
+   * - ``rdma_align``
+     - ``slots_i``
+     - ``wr_o``, ``wr_valid_o``, ``data_ready_o``
+     - -789
+   * - ``wdma``
+     - ``u_issue.mid_burst_o``, ``u_issue.busy_o``
+     - ``write_done_valid_o``, ``idle_o``
+     - -204
+   * - ``wdma_issue``
+     - ``burst_i``, ``ctx_rd_id_i``
+     - ``aw_event_valid_o``, ``ctx_rd_o``
+     - -775
+   * - ``kes``
+     - ``stop_i``
+     - ``u_lambda.start_i``
+     - -237
 
 The parts add up to more than the whole build they came from, because nothing is
 optimized across a cut. A constant tied at the top level, for example, no longer
@@ -811,12 +945,20 @@ Routed parts
 
 ``make pnr-report`` reads the summary that ``make pnr-part-timing-PART`` writes for
 every part after routing (timing with the propagated clock and parasitics extracted by
-OpenRCX) and prints the table below. Utilization is cells and macros over the core
-area. The DRC count is the detailed router's last.
+OpenRCX) and prints one row per part. Utilization is cells and macros over the core
+area, and the DRC count is the detailed router's last. The script also checks that the
+routed timing report holds paths of both corners and that the router's own violation
+report (``5_route_drc.rpt``) lists as many violations as the summary counts. A part
+without a summary gets a row of dashes. Any missing report or figure, unparsed line,
+negative slack, unrouted net or DRC violation makes the row and the target fail. We
+checked this on hand-made summaries: a part with none, one with -158 ps of WC setup,
+one with two DRC violations and an extra line, one without its BC hold figure and one
+whose timing report had no BC paths each failed, and a clean one passed.
 
-Only the ``twid`` part has been routed so far, on ``6c7f056``, before the table and the
-utilization figure existed. ``make pnr-part-twid`` with ``SYN_THREADS=2`` passed every
-check in 81 minutes:
+On ``b0e5b16`` the layout ran two parts at a time with ``SYN_THREADS=3`` each, on a
+machine loaded 9 to 18 on eight cores, for about 75 minutes. The parts that were
+synthesized before keep their netlist, so the flow starts at the floorplan.
+``make pnr-part-twid`` passed every check in 68 minutes, and ``make pnr-report`` gives:
 
 .. list-table::
    :header-rows: 1
@@ -832,32 +974,37 @@ check in 81 minutes:
      - BC hold
      - DRC
      - Unrouted
-     - RTL
+     - Result
    * - ``twid``
      - 4,932
      - 0
-     - 39 %
-     - 1,614
-     - 63
-     - 1,804
+     - 38.5 %
+     - 921
+     - 60
+     - 1,110
      - 50
      - 0
      - 0
-     - ``6c7f056``
+     - PASS
 
-Slack is in ps. The die is 43.3 um square, and the detailed router needed seven
-iterations to go from 2,112 violations to none.
+Slack is in ps. The die is 43 um square, and the detailed router needed seven
+iterations to go from 2,109 violations to none, 45 minutes of the 68. Under the
+present cut budgets the worst setup path of ``twid`` is an input at 55 % of the cycle,
+against +1,614 ps under the 50 % budget on ``6c7f056``, and register to register it
+has +1,786 ps.
 
-``make pnr-part-fix``, ``make pnr-part-loc_forney`` and ``make pnr-part-seq`` were
-started on ``41faa79``, with ``SYN_THREADS=2`` on a machine loaded 40 to 60 on eight
-cores, and have no routed figures yet. The ``fix`` and ``loc_forney`` parts reached
-detailed routing after about two hours. Of that, the global route step took 84 and 73
-minutes, with 28 and 20 minutes of pin access and 38 and 37 minutes of the timing
-repair that the flow now skips. After clock tree synthesis their only failing setup
-paths were the port-to-port paths in Budgets at a cut, and hold was met, so both will
-fail the setup check until those paths have a flop. The ``seq`` part got past the macro
-placement and the floorplan with the 6 um halos. No other part has been started on the
-current RTL.
+``make pnr-part-fix`` was started beside it and stopped in the second iteration of
+detailed routing, with 1,317 violations left, so that ``twid`` could finish in the
+time there was. After global route, with estimated parasitics at the slow corner, it
+had +718 ps of setup and +23 ps of hold slack. The other 21 parts were not started,
+and every other row of ``make pnr-report`` fails for want of a summary.
+
+Earlier runs, on older RTL and under the 50 % cut budget: ``make pnr-part-twid`` passed
+every check on ``6c7f056`` (4,932 cells, 39 % utilization, +1,614 ps WC setup, +50 ps BC
+hold, no DRC violation after seven router iterations). On ``41faa79`` the ``fix`` and
+``loc_forney`` parts reached detailed routing after about two hours on a machine loaded
+40 to 60, 38 and 37 minutes of it in the timing repair after global route that the flow
+now skips, and ``seq`` got past the macro placement with the 6 um halos.
 
 Flop arrays
 -----------

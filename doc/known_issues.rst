@@ -15,49 +15,44 @@ Features not built
    * - Item
      - Reason and effect
    * - Layout (``make pnr``)
-     - One of the 22 parts is routed and passes every check: ``make pnr-part-twid``,
-       on RTL older than the decode units' timing changes (see the implementation
-       notes, Routed parts). ``make pnr-part-fix`` (on ``41faa79``, under the earlier
-       50 % cut budget) routed its 10,592 cells with no DRC error and no unrouted net,
-       register-to-register setup +1,932 ps and hold +26 ps at the slow corner, and
-       failed setup by 158 ps (WC) and 77 ps (BC) on the port-to-port path
-       ``xf_req_valid_i`` to ``forney_req_valid_o``. With 6 um macro halos and 30 %
-       utilization the ``seq`` part passed the placement steps where it stopped
-       before, and ``loc_forney`` reached detailed routing, but neither finished on
-       this machine. No other part has been run on
-       the current RTL, ``make pnr`` has not run as a whole and the parts are not
-       assembled. ``kes`` (47,170 cells) is split into ``kes`` and ``kes_lambda`` with
-       estimated sizes of about 27,700 and 19,500 cells, and ``xform_transpose``,
-       ``loc_scale_table`` and ``loc_deriv`` have not been synthesized as parts, so their
-       size against the 40,000-cell limit is not known. The registers added to ev_wdma
-       (about 3,500 flops) are expected to take the ``wdma`` part past 40,000 cells, and
-       it has not been synthesized as a part since (``make synth-part-wdma`` did not
-       finish). The top part's 21,437 ports give it a 715 um die.
+     - One of the 23 parts is routed and passes every check: ``make pnr-part-twid`` on
+       ``b0e5b16`` (4,932 cells, +921 ps WC setup, +50 ps BC hold, no DRC violation,
+       see the implementation notes, Routed parts). On ``b0e5b16`` only two of the 23 parts could be started in the
+       time there was, ``twid`` and ``fix``, two at a time with three threads each.
+       ``fix`` (11,862 cells) was stopped in its second detailed-routing iteration with
+       1,317 violations left (1,760 after the first), to leave the machine to
+       ``twid``. Its best figures are from global route, with estimated parasitics at
+       the slow corner: setup +718 ps and hold +23 ps. No other part was started, so
+       ``make pnr`` has not run as a whole and the parts are not assembled. Eight parts
+       fail setup after synthesis on paths through the part (see Paths through a
+       part) and cannot pass as they are cut. Every part synthesized on ``b0e5b16`` is
+       at or below about 40,000 cells, ``wdma`` at 40,185 with its issue stage cut out
+       as ``wdma_issue``. ``spad``, ``loc_store`` and the top part were not synthesized
+       on this RTL. The hold side of a cut is not budgeted: every cut input assumes
+       5 % of the cycle outside, as the block's inputs do, but the sending part is
+       only held to an output minimum delay of 0. The top part's 21,468 ports give it
+       a die of about 715 um.
    * - Paths through a part
      - A path that enters a unit's part at one cut port and leaves it at another
-       without a flop has no share of the cycle under the cut budgets and fails setup
-       at both corners. Under the earlier 50 % budget these were found: ``fix``
-       ``xf_req_valid_i`` to ``forney_req_valid_o`` (-165 ps) and ``xf_req_i`` to
-       ``forney_req_row_o`` (-93 ps), ``loc_forney`` ``start_i`` to ``done_o``
-       (-256 ps) and to ``acc_o`` (-103 ps), and ``wdma`` ``cpl_req_valid_i`` to
-       ``beat_ready_o`` (-616 ps) and ``spad_rd_rsp_valid_i`` to ``u_addr.item_i``
-       (-554 ps). All of them are registered now. ev_fix asks for its Forney factors
-       from a register, and ev_loc's Forney and derivative engines take their sizes and
-       tiles at the start, so their requests and done leave registers.
-       ``make synth-part-fix`` and ``make synth-part-loc_forney`` find no path from one
-       port of the part to another, with worst setup +656 ps (``forney_factor_i`` through
-       the Forney multiply to ``spad_req_o``) and +689 ps at the slow corner, and
-       +1,914 ps and +1,902 ps register to register. The ev_wdma paths are registered too. Read data and bursts go through 2-entry
-       FIFOs, the completion request is held in a register and ev_wdma_addr has a skid
-       register, and a check of the RTL finds no input-to-output path in the ``wdma``
-       or ``wdma_addr`` part other than the clock and reset. The wires between units through the
-       top part, which failed by 56 ps under that budget, now have 10 % of the cycle,
-       but no part has been routed under the present budgets. One case is left. The
-       ``loc`` part passes the Forney, scale and buffer-port wires between the top part
-       and its own sub-parts with no flop, and both ends are cuts with 55 % of the cycle
-       outside the part, so each such wire is about 10 % of the cycle over its budget.
-       It needs a budget for wires that only pass through a part, or a flop there at the
-       cost of a cycle.
+       through logic, without a flop, has no share of the cycle under the cut budgets
+       and fails setup at both corners. ``make synth-part-PART`` on ``b0e5b16`` (slow
+       corner, ideal clock, no wires) finds them in eight parts: ``csr``
+       ``axil_req_i`` to ``axil_pending_o`` (-435 ps), ``seq`` ``bad_count_i`` to
+       ``kes_pass_ready_o`` (-799 ps) and ``kes_pass_i`` to ``pass_o`` (-414 ps),
+       ``rdma`` ``m_axi_rsp_i`` to ``desc_req_ready_o`` (-421 ps) and ``job_stop_i`` to
+       ``load_done_valid_o`` (-405 ps), ``rdma_ret`` ``ctx_rd_i`` to ``free_valid_o``
+       (-525 ps), ``rdma_align`` ``slots_i`` to ``wr_o`` (-789 ps), ``wdma`` ``u_issue.mid_burst_o`` to
+       ``write_done_valid_o`` (-204 ps), ``wdma_issue`` ``burst_i`` to
+       ``aw_event_valid_o`` (-775 ps) and ``ctx_rd_id_i`` to ``ctx_rd_o``
+       (-682 ps), and ``kes`` ``stop_i`` to ``u_lambda.start_i`` (-237 ps). Each needs
+       a flop on one side of the cut in the RTL or a cut elsewhere, so these parts
+       cannot pass layout as they are. The paths found under the earlier 50 % budget in
+       ``fix``, ``loc_forney`` and ``wdma`` are registered, and ``fix`` and
+       ``loc_forney`` have no failing path (+636 ps and +637 ps). Wires that pass
+       straight through a part (the Forney, scale, buffer-port and bad-row wires of
+       ``loc``, for example) now have 5 % of the cycle in that part and 5 % in its
+       parent (see the implementation notes, Budgets at a cut), and ``loc`` meets them
+       with +87 ps after synthesis.
    * - Synthesis of the full default build
      - ``make synth`` synthesizes module by module (``SYNTH_HIERARCHICAL=1``,
        ``SYNTH_MINIMUM_KEEP_SIZE=2000``). Its synthesis step finished once, on the RTL
