@@ -988,10 +988,9 @@ synthesized before keep their netlist, so the flow starts at the floorplan.
      - PASS
 
 Slack is in ps. The die is 43 um square, and the detailed router needed seven
-iterations to go from 2,109 violations to none, 45 minutes of the 68. Under the
-present cut budgets the worst setup path of ``twid`` is an input at 55 % of the cycle,
-against +1,614 ps under the 50 % budget on ``6c7f056``, and register to register it
-has +1,786 ps.
+iterations to go from 2,109 violations to none, 45 minutes of the 68. Its worst setup path runs from the request input ``twid_req_i``, which
+now arrives at 55 % of the cycle (50 % on ``6c7f056``, where the part had +1,614 ps),
+into ``point_q``. Register to register it has +1,786 ps.
 
 ``make pnr-part-fix`` was started beside it and stopped in the second iteration of
 detailed routing, with 1,317 violations left, so that ``twid`` could finish in the
