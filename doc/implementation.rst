@@ -187,6 +187,12 @@ this, and the check fails unless both are zero. Nothing is made ideal and no lim
 relaxed. The trees take no account of slack, so a critical load sits behind as many
 buffers as any other load of its net.
 
+Hold is then repaired by the resizer (``repair_timing -hold``), as the layout flow does
+after clock tree synthesis. With an ideal clock a flop that drives a macro pin directly
+meets the macro's 50 ps hold on its clock-to-output delay alone, and on the full-size
+netlist 2,560 such write-data paths failed by up to 2.0 ps at the fast corner before the
+repair.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 33 33
@@ -470,25 +476,167 @@ first search in 212 s.
 Full-size synthesis by modules
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` now keeps every module over 5,000 gate equivalents as a module of its own
-(``SYNTH_HIERARCHICAL=1``, ``SYNTH_MINIMUM_KEEP_SIZE=5000``, overridable as
-``SYN_TOP_HIER``) and flattens only the rest. The flow then runs the coarse passes of Yosys,
-SAT sharing included, module by module before it flattens, and ABC maps each kept module
-on its own. After timing, ``syn/units.tcl`` prints one row per unit: cells, flops, macros
-and area counted by instance path before the buffering, and the worst WC
-setup slack (all paths and register to register) and BC hold slack of the paths that end
-in the unit. Every path to an endpoint counts for the endpoint's unit, and a path that
-starts in another unit also goes into the row ``between``. Cells that ABC made in logic
-that was flattened into ``ev_top`` carry no unit in their name and count as ``top``, with
-the clock gates and the reset synchronizer.
+``make synth`` keeps every module over 2,000 gate equivalents as a module of its own
+(``SYNTH_HIERARCHICAL=1``, ``SYNTH_MINIMUM_KEEP_SIZE=2000``, overridable as
+``SYN_TOP_HIER``) and flattens only the rest. The flow then runs the coarse passes of Yosys
+module by module before it flattens, and ABC maps each kept module on its own. After
+timing, ``syn/units.tcl`` prints one row per unit: cells, flops, macros and area counted
+by instance path before the buffering, and the worst WC setup slack (all paths and
+register to register) and BC hold slack of the paths that end in the unit. Every path to
+an endpoint counts for the endpoint's unit, and a path that starts in another unit also
+goes into the row ``between``. Cells that ABC made in logic that was flattened into
+``ev_top`` carry no unit in their name and count as ``top``, with the clock gates and the
+reset synchronizer.
 
-The synthesis step has finished once, on ``5a3acf2``, in 1 h 35 min with a peak of
-4.2 GB (799,764 cells, 401,000 um^2 with the macros). Earlier runs were stopped by the
-kernel for lack of memory on the shared machine. The timing step of that run used
-``repair_design -pre_placement``, whose first pass took an hour (110,462 buffers) and
-was stopped, and without buffering the fanout of each scratchpad bank array's write
-register timed at -19,375 ps. The timing step now builds the buffer trees itself (see
-How timing is measured). There is no full-size figure with it yet.
+On ``d93955c`` the synthesis step took 1 h 25 min with a peak of 4.2 GB and gave 813,208
+cells. The timing step (see How timing is measured) added 7,508 buffers in 2,839 trees,
+and its hold repair 2,560 hold buffers, in 788 s. Every one of those hold buffers sits on
+a write-data flop that drives a ``fakeram_512x8`` pin directly. With the clock still
+ideal, such a flop meets the macro's 50 ps hold on its clock-to-output delay alone, which
+is 48 ps at the fast corner, so the paths failed by 2.0 ps before the repair. The whole
+block meets 360 MHz:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - ``make synth``, ``d93955c``
+     - Figure
+   * - Cells, flops, macros
+     - 827,244, 80,163, 1,664
+   * - Area with the macros
+     - 410,833 um^2
+   * - Worst setup slack, slow corner, all paths
+     - +767.8 ps (``s_axil_req_i`` through ev_pwr to ``qactive_o``)
+   * - Worst setup slack, slow corner, register to register
+     - +1,029.9 ps
+   * - Worst hold slack, fast corner
+     - +1.4 ps
+   * - Slew and capacitance violations
+     - 0 and 0
+
+Per unit, before the hold repair (the table of ``syn/units.tcl`` in the first timing run
+of the same netlist, whose buffer trees did not yet split nets into macros by load):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 12 12 16 10 10 10
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Area um^2
+     - Setup WC
+     - Reg WC
+     - Hold BC
+   * - ev_csr
+     - 35,153
+     - 5,769
+     - 0
+     - 4,850.7
+     - 1,677
+     - 1,677
+     - 31
+   * - ev_rdma
+     - 102,410
+     - 17,260
+     - 16
+     - 25,141.4
+     - 1,044
+     - 1,044
+     - 33
+   * - ev_wdma
+     - 77,281
+     - 12,594
+     - 0
+     - 10,480.9
+     - 1,161
+     - 1,161
+     - 33
+   * - ev_spad
+     - 64,451
+     - 5,923
+     - 1,024
+     - 187,619.4
+     - 1,072
+     - 1,072
+     - 19
+   * - ev_twid
+     - 4,485
+     - 616
+     - 0
+     - 666.3
+     - 2,220
+     - 2,220
+     - 41
+   * - ev_xform
+     - 132,226
+     - 7,695
+     - 16
+     - 25,978.6
+     - 1,460
+     - 1,460
+     - 32
+   * - ev_seq
+     - 110,456
+     - 9,403
+     - 256
+     - 58,102.0
+     - 1,443
+     - 1,443
+     - 8
+   * - ev_loc
+     - 180,352
+     - 10,230
+     - 288
+     - 71,058.1
+     - 1,030
+     - 1,030
+     - -2
+   * - ev_kes
+     - 73,000
+     - 7,184
+     - 64
+     - 20,853.7
+     - 1,483
+     - 1,483
+     - -2
+   * - ev_fix
+     - 33,056
+     - 3,422
+     - 0
+     - 4,505.1
+     - 1,908
+     - 1,908
+     - 37
+   * - ev_pwr
+     - 65
+     - 65
+     - 0
+     - 24.6
+     - 1,556
+     - 1,635
+     - 31
+   * - top
+     - 273
+     - 2
+     - 0
+     - 26.5
+     - 768
+     - 2,649
+     - 31
+   * - between
+     - 
+     - 
+     - 
+     - 
+     - 1,044
+     - 1,044
+     - 33
+
+Slacks are in ps. The figures were taken with an ideal clock and wire-load models only,
+so they leave out the clock tree and routed wires.
 
 Synthesis of ev_rdma and ev_loc
 -------------------------------
@@ -1263,10 +1411,9 @@ What has not been run
   known, and those of ``kes`` and ``kes_lambda`` are estimates (see Part sizes).
 * ``synth-unit-xform`` and ``synth-unit-wdma`` have no figures on ``d93955c`` (see
   Results after synthesis).
-* ``make synth`` has no figures on ``6c7f056`` or on the current RTL (see Results after
-  synthesis).
-* ``make gate`` has run on the layout build's netlist only. Each top-level test has run
-  once, with one seed, and ``gate-reset`` did not finish on ``ccd5c78`` (see Gate-level
-  checks).
+* The per-unit table of ``make synth`` with the hold repair has not been read, and the
+  per-unit rows come from the timing run before it (see Full-size synthesis by modules).
+* ``make gate`` has run on the layout build's netlist only, and each top-level test
+  once, with one seed (see Gate-level checks).
 * Timing after synthesis has no wire model, and hold at that stage is measured with an
   ideal clock, so neither is a sign-off figure.

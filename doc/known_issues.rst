@@ -54,25 +54,15 @@ Features not built
        parent (see the implementation notes, Budgets at a cut), and ``loc`` meets them
        with +87 ps after synthesis.
    * - Synthesis of the full default build
-     - ``make synth`` synthesizes module by module (``SYNTH_HIERARCHICAL=1``,
-       ``SYNTH_MINIMUM_KEEP_SIZE=2000``). Its synthesis step finished once, on the RTL
-       before the registered port-to-port paths (``5a3acf2``), in 1 h 35 min with a peak
-       of 4.2 GB: 799,764 cells, 401,000 um2 with the macros. An earlier attempt on the
-       same settings was killed for lack of memory by other work on the machine. Its
-       timing step was stopped in ``repair_design -pre_placement``, whose gain buffering
-       of every net took an hour for its first pass, and without buffering the fanout of
-       each scratchpad bank array's write register timed at -19,375 ps. The timing step
-       now builds its own buffer trees for nets over 16 loads or 20 fF (see the
-       implementation notes, How timing is measured), which takes 42 s on the
-       ``synth-unit-spad`` netlist against about 3.5 minutes, but it has not yet been
-       run on the full-size netlist. So the whole block still has no 360 MHz figure. Per
-       unit on ``d93955c``, after synthesis with an ideal clock and no wire model,
-       ``synth-unit-spad``, ``-seq``, ``-rdma``, ``-csr``, ``-twid``, ``-pwr``,
-       ``-loc``, ``-kes`` and ``-fix`` meet 360 MHz with +525 ps or more at the slow
-       corner, and all of them but ``synth-unit-loc`` and ``-kes`` meet hold at the fast
-       corner (see Timing of the decode and write-out units). ``synth-unit-xform`` and
-       ``-wdma`` were not run on ``d93955c`` (see the implementation notes, Results
-       after synthesis).
+     - ``make synth`` meets 360 MHz on ``d93955c`` with an ideal clock and no wire
+       model (+767.8 ps setup at the slow corner, +1.4 ps hold at the fast corner after
+       the hold repair, see the implementation notes, Full-size synthesis by modules).
+       The per-unit table of ``syn/units.tcl`` with the hold repair had not finished
+       when these notes were written, so the per-unit figures come from the first
+       timing run of the same netlist, before the hold repair, where ev_loc and ev_kes
+       show -2 ps of hold. ``synth-unit-xform`` and ``synth-unit-wdma`` were not run on
+       ``d93955c``, so their unit figures are from older RTL. No figure after synthesis
+       includes the clock tree or routed wires.
    * - Gate-level checks
      - Every gate-level check has run on the layout build's netlist only, from
        ``make synth-layout``. Both top-level tests pass on it with one seed each, and
