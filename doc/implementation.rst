@@ -489,8 +489,8 @@ goes into the row ``between``. Cells that ABC made in logic that was flattened i
 reset synchronizer.
 
 On ``d93955c`` the synthesis step took 1 h 25 min with a peak of 4.2 GB and gave 813,208
-cells. The timing step (see How timing is measured) added 7,508 buffers in 2,839 trees,
-and its hold repair 2,560 hold buffers, in 788 s. Every one of those hold buffers sits on
+cells. The timing step (see How timing is measured) split 4,486 nets with 11,476 buffers,
+and its hold repair added 2,560 hold buffers, in 788 s in all. Every one of those hold buffers sits on
 a write-data flop that drives a ``fakeram_512x8`` pin directly. With the clock still
 ideal, such a flop meets the macro's 50 ps hold on its clock-to-output delay alone, which
 is 48 ps at the fast corner, so the paths failed by 2.0 ps before the repair. The whole
