@@ -515,8 +515,8 @@ block meets 360 MHz:
    * - Slew and capacitance violations
      - 0 and 0
 
-Per unit, before the hold repair (the table of ``syn/units.tcl`` in the first timing run
-of the same netlist, whose buffer trees did not yet split nets into macros by load):
+Per unit (the table of ``syn/units.tcl``, with the same buffering and hold repair), and
+``make synth`` passes its checks:
 
 .. list-table::
    :header-rows: 1
@@ -559,9 +559,9 @@ of the same netlist, whose buffer trees did not yet split nets into macros by lo
      - 5,923
      - 1,024
      - 187,619.4
-     - 1,072
-     - 1,072
-     - 19
+     - 1,073
+     - 1,073
+     - 30
    * - ev_twid
      - 4,485
      - 616
@@ -585,7 +585,7 @@ of the same netlist, whose buffer trees did not yet split nets into macros by lo
      - 58,102.0
      - 1,443
      - 1,443
-     - 8
+     - 18
    * - ev_loc
      - 180,352
      - 10,230
@@ -593,7 +593,7 @@ of the same netlist, whose buffer trees did not yet split nets into macros by lo
      - 71,058.1
      - 1,030
      - 1,030
-     - -2
+     - 1
    * - ev_kes
      - 73,000
      - 7,184
@@ -601,7 +601,7 @@ of the same netlist, whose buffer trees did not yet split nets into macros by lo
      - 20,853.7
      - 1,483
      - 1,483
-     - -2
+     - 1
    * - ev_fix
      - 33,056
      - 3,422
@@ -1411,8 +1411,6 @@ What has not been run
   known, and those of ``kes`` and ``kes_lambda`` are estimates (see Part sizes).
 * ``synth-unit-xform`` and ``synth-unit-wdma`` have no figures on ``d93955c`` (see
   Results after synthesis).
-* The per-unit table of ``make synth`` with the hold repair has not been read, and the
-  per-unit rows come from the timing run before it (see Full-size synthesis by modules).
 * ``make gate`` has run on the layout build's netlist only, and each top-level test
   once, with one seed (see Gate-level checks).
 * Timing after synthesis has no wire model, and hold at that stage is measured with an

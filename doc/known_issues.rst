@@ -57,10 +57,7 @@ Features not built
      - ``make synth`` meets 360 MHz on ``d93955c`` with an ideal clock and no wire
        model (+767.8 ps setup at the slow corner, +1.4 ps hold at the fast corner after
        the hold repair, see the implementation notes, Full-size synthesis by modules).
-       The per-unit table of ``syn/units.tcl`` with the hold repair had not finished
-       when these notes were written, so the per-unit figures come from the first
-       timing run of the same netlist, before the hold repair, where ev_loc and ev_kes
-       show -2 ps of hold. ``synth-unit-xform`` and ``synth-unit-wdma`` were not run on
+       ``synth-unit-xform`` and ``synth-unit-wdma`` were not run on
        ``d93955c``, so their unit figures are from older RTL. No figure after synthesis
        includes the clock tree or routed wires.
    * - Gate-level checks
