@@ -73,11 +73,9 @@ Features not built
        project's macro models, which the RTL tests never use, so a tiling fault in
        the RAM wrapper would first show there.
    * - Coverage shortfalls
-     - The 94 runs of one ``make ci`` on the current RTL, read as ``make coverage``
-       reads them, give 95.4 % of lines and 96.0 % of branches over the whole block and
-       every unit at 90 % or more (ev_seq 95.8 % and 95.5 %). That make stopped on a
-       wall-clock time-out before the ``sweep-ci`` runs, so ``make coverage`` as a
-       whole has not passed on this tree. ev_seq's lines have left the shortfall list,
+     - The 269 runs of one ``.ci/run`` on the current RTL give 97.0 % of lines and
+       97.4 % of branches over the whole block, every unit at 92.6 % or more (ev_rdma's
+       lines the lowest), and ``make coverage`` passed. ev_seq's lines have left the shortfall list,
        because the stop-state tests reach its stop branches. Every cover point of the verification plan is
        hit by a test that checks the outcome, except ``invalid_lg_n_c``. The default
        build cannot break the lg N rule alone, as the property means it, because its
@@ -131,18 +129,16 @@ Missed or reduced figures
      - A solve drops the prefetched next tile, which costs one more tile load per
        solve.
    * - CI time
-     - ``tb-test-recover_perf`` runs on an uninstrumented build of its own, one
-       thread, built and run in one recipe. Its 2,271 coverage points are all reached by
-       the other tests. On the shared machine a four-thread build took more CPU than
-       one thread and was not faster. The longest chain is now the instrumented engine
-       build and ``verify_random``. The aim for ``.ci/run`` is half an hour. One
-       ``.ci/run`` on a clean clone with an empty HOME, cold compiler cache and one
-       synthesis job beside it, stopped after 47 minutes when ``tb-test-repair_random``
-       ran past its 900 s wall-clock limit (it needs about 600 s of CPU). By then the
-       lints, elaborations, every top-level test but two, and every task of
-       ``make formal-ci`` (1,636 s) had passed. Its limit is now 1,800 s, as are those
-       of the two decode stop-state tests. The ``sweep-ci`` runs and the mutants of
-       that make did not run, so the time of a whole ``.ci/run`` is not known.
+     - One ``.ci/run`` on a clean clone with an empty HOME and a cold compiler cache
+       passed in 4,116 s (68.6 minutes) on eight cores, against the aim of half an
+       hour. For its first 20 minutes one single-threaded timing run of ``make synth``
+       ran beside it, and nothing else. Its longest chains are ``make formal-ci``
+       (1,873 s with 8 jobs), ``tb-test-recover_perf`` (about 50 minutes from the start,
+       on its own uninstrumented one-thread build) and the 50 mutant rows, which run
+       after their tests. ``tb-test-recover_perf`` runs on a build of its own,
+       because its 2,271 coverage points are all reached by the other tests. The same
+       run gave 97.0 % of lines and 97.4 % of branches over 269 runs, and every unit at
+       92.6 % or more.
    * - Pass overhead
      - One pass is in flight at a time, and each costs about 20 cycles of drain and
        set-up, 4 more with ev_fix on the path. The registered buffer-port request of
