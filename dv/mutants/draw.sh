@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # Draws mutant rows for the named units and appends them to mutants.tsv.
-# Usage: dv/mutants/draw.sh SEED COUNT unit[:test] ...
+# Usage: [DRAW_LINES='file:first-last ...'] dv/mutants/draw.sh SEED COUNT unit[:test] ...
 # Lines are drawn with shuf from each unit's logic lines, half from control
 # logic and half from data logic; the fault is picked from a fixed operator list.
+# DRAW_LINES keeps only the logic lines inside its ranges (file:line for one line),
+# for example the lines that a change added.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 seed=$1
@@ -40,7 +42,31 @@ random_source() {
 next_id=$(($(awk -F"\t" 'NR > 1 && $1 > max {max = $1} END {print max + 0}' "$table") + 1))
 per_unit=$(((count + $# - 1) / $#))
 pool=$(mktemp)
-trap 'rm -f "$pool"' EXIT
+ranges=$(mktemp)
+trap 'rm -f "$pool" "$pool.kept" "$ranges"' EXIT
+
+# Line ranges as file, first, last
+if [ -n "${DRAW_LINES+set}" ]; then
+  while read -r range; do
+    if [[ ! $range =~ ^([^:]+):([0-9]+)(-([0-9]+))?$ ]]; then
+      echo "draw: range '$range' is not file:first-last"
+      exit 1
+    fi
+    file=${BASH_REMATCH[1]#./}
+    first=${BASH_REMATCH[2]}
+    last=${BASH_REMATCH[4]:-$first}
+    [ -f "$file" ] || { echo "draw: no file $file"; exit 1; }
+    [ "$first" -ge 1 ] && [ "$first" -le "$last" ] || { echo "draw: empty range $range"; exit 1; }
+    known=0
+    for spec in "$@"; do
+      [[ $file == rtl/"${spec%%:*}"/*.sv && $file != *_pkg.sv ]] && known=1
+    done
+    [ "$known" = 1 ] || { echo "draw: $file is in the pool of none of the named units"; exit 1; }
+    printf '%s\t%d\t%d\n' "$file" "$first" "$last" >>"$ranges"
+  done < <(tr -s ', \t' '\n\n\n' <<<"$DRAW_LINES" | grep .)
+  # An empty list would draw from every line
+  [ -s "$ranges" ] || { echo "draw: DRAW_LINES names no range"; exit 1; }
+fi
 
 for spec in "$@"; do
   unit=${spec%%:*}
@@ -61,10 +87,24 @@ for spec in "$@"; do
         printf "%s\t%s\t%d\n", cls, f, FNR
       }' "$file" >>"$pool"
   done
+  if [ -s "$ranges" ]; then
+    awk -F'\t' 'NR == FNR { name[NR] = $1; first[NR] = $2; last[NR] = $3; n = NR; next }
+      { for (i = 1; i <= n; i++) if ($2 == name[i] && $3 >= first[i] && $3 <= last[i]) { print; next } }' \
+      "$ranges" "$pool" >"$pool.kept"
+    mv "$pool.kept" "$pool"
+    [ -s "$pool" ] || echo "draw: $unit: no logic line inside the ranges"
+  fi
   for cls in control data; do
     want=$((per_unit / 2))
     [ "$cls" = control ] && want=$((per_unit - per_unit / 2))
-    grep -P "^$cls\t" "$pool" | shuf --random-source=<(random_source "$seed-$unit-$cls") |
+    # A pool restricted to one class draws every row from it
+    if ! grep -qP "^$cls\t" "$pool"; then
+      want=0
+    elif ! grep -qvP "^$cls\t" "$pool"; then
+      want=$per_unit
+    fi
+    rows_before=$(wc -l <"$table")
+    { grep -P "^$cls\t" "$pool" || true; } | shuf --random-source=<(random_source "$seed-$unit-$cls") |
       while IFS=$'\t' read -r class file line && [ "$want" -gt 0 ]; do
         text=$(sed -n "${line}p" "$file")
         mapfile -t usable < <(for op in "${operators[@]}"; do
@@ -82,5 +122,7 @@ for spec in "$@"; do
         want=$((want - 1))
       done
     next_id=$(($(awk -F"\t" 'NR > 1 && $1 > max {max = $1} END {print max + 0}' "$table") + 1))
+    drawn=$(($(wc -l <"$table") - rows_before))
+    [ "$drawn" -ge "$want" ] || echo "draw: $unit $cls: $drawn of $want rows, the pool has no more lines that take an operator"
   done
 done
