@@ -59,7 +59,7 @@ if [ -n "${DRAW_LINES+set}" ]; then
     [ "$first" -ge 1 ] && [ "$first" -le "$last" ] || { echo "draw: empty range $range"; exit 1; }
     known=0
     for spec in "$@"; do
-      [[ $file == rtl/"${spec%%:*}"/*.sv && $file != *_pkg.sv ]] && known=1
+      [[ ${file%/*} == rtl/"${spec%%:*}" && $file == *.sv && $file != *_pkg.sv ]] && known=1
     done
     [ "$known" = 1 ] || { echo "draw: $file is in the pool of none of the named units"; exit 1; }
     printf '%s\t%d\t%d\n' "$file" "$first" "$last" >>"$ranges"
