@@ -58,10 +58,11 @@ PY
       make -C "$copy" "$test" BUILD="$copy/build" JOBS="${JOBS:-2}" >"$log" 2>&1
     status=$?
     if grep -qE "^%Error(-[A-Z]+)?: [^ ]+\.(sv|svh|v):[0-9]+:[0-9]+: " "$log" &&
-      ! grep -qiE "assert|FAIL|watchdog|mismatch" "$log"; then
+      ! grep -qiE "assertion|FAIL|watchdog|mismatch" "$log"; then
       result=no-build
-    elif [ "$status" -ne 0 ] && grep -qiE "FAIL|assert|watchdog|mismatch|never finished" "$log"; then
-      # A check or the cycle watchdog fired, even if a later run then hit the time-out
+    elif [ "$status" -ne 0 ] && grep -qiE "FAIL|assertion|watchdog|mismatch|never finished" "$log"; then
+      # A check or the cycle watchdog fired, even if a later run then hit the time-out. The
+      # pattern is "assertion", because make echoes the --assert of every Verilator build.
       result=killed
     elif [ "$status" -eq 124 ]; then
       result=timeout
@@ -71,6 +72,7 @@ PY
       result=survived
     fi
   fi
+  [ -n "${log:-}" ] && cp "$log" "$work/$id.log"
   [ "$result" = killed ] && rm -rf "$copy"
   printf '%s\t%s\t%s\n' "$id" "$unit" "$result" >"$work/$id.result"
   echo "mutant $id ($unit): $result"
