@@ -60,11 +60,14 @@ PY
     if grep -qE "^%Error(-[A-Z]+)?: [^ ]+\.(sv|svh|v):[0-9]+:[0-9]+: " "$log" &&
       ! grep -qiE "assertion|FAIL|watchdog|mismatch" "$log"; then
       result=no-build
-    elif [ "$status" -ne 0 ] && grep -qiE "FAIL|assertion|watchdog|mismatch|never finished" "$log"; then
-      # A check or the cycle watchdog fired, even if a later run then hit the time-out. The
+    elif [ "$status" -ne 0 ] && awk '/FAIL \(exit 124/ { next }
+      tolower($0) ~ /fail|assertion|watchdog|mismatch|never finished/ { found = 1 }
+      END { exit !found }' "$log"; then
+      # A check or the cycle watchdog fired, even if a later run then hit the time-out. A
+      # simulation that only ran into its own time-out (exit 124) is no evidence, and the
       # pattern is "assertion", because make echoes the --assert of every Verilator build.
       result=killed
-    elif [ "$status" -eq 124 ]; then
+    elif [ "$status" -eq 124 ] || grep -qE "FAIL \(exit 124" "$log"; then
       result=timeout
     elif [ "$status" -ne 0 ]; then
       result=error
