@@ -79,13 +79,20 @@ $(TB_DIR)/top/tb_top: TB_THREADS = 1
 # together, and was the longest chain of make ci. It runs on a build of its own
 # without coverage instrumentation, built beside the shared one. Every line, branch
 # and cover point it reaches is reached by the other top-level tests, so the
-# coverage figures stay as they were. TB_PERF_THREADS spreads its evaluation over
-# threads. It stays at one, because on a machine whose cores are all busy the
-# threaded model spends more CPU time waiting than it saves.
+# coverage figures stay as they were.
+#
+# Its fast code is compiled at -O2, the other models' at -O1. Side by side on the shared
+# machine at a load of 25 to 30, one thread, the engine runs 8,920 cycles per CPU second
+# at -O2 against 5,090 at -O1, and the cold compile takes 1,508 CPU seconds against 836
+# (two jobs). The whole run then took 621 CPU seconds. TB_PERF_THREADS stays at one,
+# because at the same load two threads ran 990 cycles per second against 8,170 for one
+# thread, using less than one core between them.
 TB_PERF_TESTS = recover_perf
 TB_PERF_THREADS ?= 1
+TB_PERF_OPT_FAST ?= -O2
 TB_PERF_BIN = $(TB_DIR)/perf/tb_top
 $(TB_DIR)/perf/tb_top: TB_THREADS = $(TB_PERF_THREADS)
+$(TB_DIR)/perf/tb_top: SIM_OPT_FAST = $(TB_PERF_OPT_FAST)
 $(TB_DIR)/perf/tb_top: COV_BUILD_FLAGS =
 $(addprefix tb-test-,$(TB_PERF_TESTS)): COV_RUN_FLAGS =
 
