@@ -48,11 +48,27 @@ lint: $(LINT_TARGETS)
 elab: $(ELAB_TARGETS)
 
 # Everything CI runs, in one make so that the short targets fill the cores beside the
-# long ones. The threaded engine build of the RECOVER target run starts first, then the
-# shared engine build and the sweep builds. Make starts a target whose prerequisite was
-# still building only after it has started every other job it can, so the RECOVER run
-# still waits for the unit builds and lints to have started.
-ci: tb-test-recover_perf tb-test sweep-ci mutants lint test elab formal-ci coverage
+# long ones. Make starts a target whose prerequisites were still being made only after it
+# has started every other job it can, so the list below is the order of each round: the
+# builds, then the tests, then the mutant rows. The long chains go first: the proofs, the
+# RECOVER performance build and run, the shared engine build, the mutant rows that run
+# longest (57 and 42 run until the mutant time-out, and 31, 32, 36 and 37 convert the
+# whole engine again) and the top-level tests of 150 CPU seconds or more.
+CI_FIRST_MUTANTS = $(filter $(MUTANT_RUNS),$(addprefix mutant-,57 42 31 36 32 37))
+CI_LONG_TESTS = $(addprefix tb-test-,repair_random stop_states_repair verify_random \
+	recover_refill stop_states_recover verify_bound host_write_out stop_states_repair_solve \
+	encode_perf stop_states_verify repair_beyond host_write_bursts recover_masked \
+	stop_states_encode)
+ci: formal-ci tb-test-recover_perf $(TB_DIR)/top/tb_top $(CI_FIRST_MUTANTS) mutants \
+	$(CI_LONG_TESTS) tb-test sweep-ci lint test elab coverage
+
+# Under .ci/run every recipe line of make ci runs through .ci/timed, which prints the
+# start, end and CPU time of each line that takes two minutes or more. The mutant copies
+# have a path of their own, so their makes keep the plain shell.
+ifeq ($(CI_TIMED),$(abspath .ci/timed))
+SHELL := $(CI_TIMED)
+.SHELLFLAGS := --target=$$@ -c
+endif
 
 clean:
 	rm -rf $(BUILD)
