@@ -1321,10 +1321,11 @@ The following changes cut the CPU time and shorten the chain:
   CPU seconds with the same result, and the conversion of ``tb_top`` from 89 to 70 (the
   latter measured on the threaded build).
 * ``tb-test-recover_perf`` runs on a build of its own in ``build/verif/perf``, without
-  coverage instrumentation. ``TB_PERF_THREADS`` spreads its evaluation over threads,
-  but stays at one (see below). The build and the run are one recipe, so the run starts
-  as soon as the build is done. Every other top-level test runs on the one instrumented
-  build in ``build/verif/top``, which also gives the coverage figures.
+  coverage instrumentation and with its fast code at -O2 (``TB_PERF_OPT_FAST``).
+  ``TB_PERF_THREADS`` spreads its evaluation over threads, but stays at one (see below).
+  The build and the run are one recipe, so the run starts as soon as the build is done.
+  Every other top-level test runs on the one instrumented build in ``build/verif/top``,
+  which also gives the coverage figures.
 * ``make sweep`` builds its points in order, each after the point two places before it,
   so that at ``-j2`` the runs of a point follow its build. It collects no coverage.
 
@@ -1391,14 +1392,87 @@ compiler cache and a load of 12 to 34 on eight cores, so the wall times are long
      - over 4,300
 
 The threaded run could not be timed fairly here, because its four threads waited on
-each other for most of the run. On a machine whose cores are all busy, as in ``make
-ci``, the threads cost CPU time that the other jobs need, so ``TB_PERF_THREADS`` stays
-at one. The RECOVER run then takes about 570 CPU seconds after a build of some four
-minutes on eight cores, and the chain it starts is no longer the longest. That is now
-the instrumented engine build followed by its longest runs, ``tb-test-verify_random``
-(about 2.5 million cycles) and ``tb-test-repair_random`` (587 CPU seconds instrumented).
-Whether ``make ci`` meets its half hour then depends on its total CPU time more than on
-any one chain.
+each other for most of the run.
+
+RECOVER performance build
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the last ``.ci/run`` on a clean clone, ``tb-test-recover_perf`` at -O1 took 1,446
+CPU seconds and 1,999 s of wall time, after a build of 562 s, so it ended 43 minutes
+in. Its fast code is now compiled at -O2, while every other model keeps -O1. The
+figures below were measured one setting beside the other on the shared machine at a
+load of 25 to 30 on eight cores, each build with two compile jobs and a cold compiler
+cache. The rates cover the engine's part of ``recover_perf``, from cycle 262,144 to
+1,310,720, after the model has built the stripe. A progress line every 262,144 cycles
+was bound into the measurement builds for this and is not part of the repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Perf build
+     - Build, CPU seconds
+     - CPU seconds to cycle 262,144
+     - Cycles per CPU second
+     - Cycles per second
+   * - -O1, one thread
+     - 836
+     - 83
+     - 5,090
+     - 4,290
+   * - -O2, one thread
+     - 1,508
+     - 59
+     - 8,920
+     - 7,440
+   * - -O2, two threads
+     - 1,388
+     - 304
+     - 1,050
+     - 990
+
+The time to cycle 262,144 holds the model's part, about 30 CPU seconds in both one-thread
+builds, and the first cycles. With the settings chosen, ``make tb-test-recover_perf``
+passed with the same figures as before (6,127,617 cycles, 1.059 times the bound). Its
+run took 621 CPU seconds and 745 s of wall time at a load of about 30, after a build of
+1,491 s at two jobs, where the -O1 rates above give about 1,240 CPU seconds for the run.
+That costs some 670 CPU seconds more of compile, which the eight compile jobs of ``make
+ci`` spread over the cores. The two-thread model was far slower at this load. Its two
+threads used less than one core between them, so they spent most of the run waiting
+for each other, and ``TB_PERF_THREADS`` stays at one. Its rate covers cycles 262,144 to 524,288 only, and a
+one-thread -O2 run beside it went at 8,170 cycles per second. A four-thread build was
+not measured, and neither was -O3.
+
+Order of make ci
+~~~~~~~~~~~~~~~~
+
+Make starts a target whose prerequisites were still being made only after it has started
+every other job it can, so ``make ci`` runs in rounds: the builds and lints, then the
+tests, then the mutant rows. In the last ``.ci/run`` the first top-level test ended 20
+minutes in, although the shared engine build was done after 12, because the last unit
+builds and lints were still being started. The mutant rows began only when every top-
+level test had started, and the first ended 43 minutes in. Rows 42 and 57 each ended 900
+s (the mutant time-out) after another row had ended, and they ended the run 6 and 11
+minutes after every other job. The ``ci`` target now names the long chains first, so
+that each round starts them first: ``make formal-ci``, the RECOVER performance build and
+run, the shared engine build, mutant rows 57, 42, 31, 36, 32 and 37 (31, 32, 36 and 37
+convert the whole engine again), and the top-level tests of 150 CPU seconds or more,
+longest first. No target was added or left out, and ``make -n ci`` lists the same
+commands as before apart from the -O2 of the RECOVER performance build.
+
+The order cannot bring ``make ci`` near half an hour, because the machine is busy for
+most of it. In that run the simulations took 7,850 CPU seconds (6,660 of them top-level
+tests), the formal tasks 4,800 s of process time, and the C++ compiles of 41 models ran
+for 6,700 s of wall time at two or eight jobs each. With the lints, the elaborations
+and the 50 mutant rows, the whole is some 25,000 CPU seconds or more (an estimate, the
+C++ compiles and mutant rows were not timed in CPU), about 52 minutes of eight busy
+cores. The ``tb_selftest`` model alone compiled its 362 files one by one for 1,239 s at
+two jobs, because it takes the file-by-file default of the unit models.
+
+Under ``.ci/run`` every recipe line of ``make ci`` runs through ``.ci/timed``, which
+prints a ``ci-time`` line for each line of two minutes or more: the target, its start
+and end in seconds from the start of the run, and the CPU time of its processes. The
+next CI log therefore shows where the time went.
 
 What has not been run
 ---------------------
