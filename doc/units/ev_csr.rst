@@ -199,8 +199,9 @@ parameter with the ``ev_pkg`` type as its default.
        outstanding. A dispatch or grant shows two cycles after its cycle.
    * - ``axil_pending_o``
      - out
-     - Combinational: an AXI4-Lite VALID input is high, or an access has been
-       taken and its response not yet accepted.
+     - Registered: an address or data beat is held in the port, or an access has
+       been taken and its response not yet accepted. ev_top adds the raw VALID
+       inputs for ev_pwr, so that no path runs from ``axil_req_i`` to this output.
    * - ``irq_o``
      - out
      - One interrupt line per queue.

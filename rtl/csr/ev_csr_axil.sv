@@ -207,8 +207,9 @@ module ev_csr_axil #(
     axil_rsp_o.r.resp = r_resp_q;
   end
 
-  assign pending_o = axil_req_i.aw_valid || axil_req_i.w_valid || axil_req_i.ar_valid ||
-      aw_full_q || w_full_q || ar_full_q || write_busy_q || read_busy_q;
+  // The raw VALIDs are ORed in at the top level, to keep the register port's inputs off
+  // this output
+  assign pending_o = aw_full_q || w_full_q || ar_full_q || write_busy_q || read_busy_q;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -93,6 +93,7 @@ module ev_top #(
   // Power control
   logic csr_runnable;
   logic csr_busy;
+  logic csr_axil_held;
   logic csr_axil_pending;
   logic csr_hold;
   logic csr_irq_flush;
@@ -134,7 +135,7 @@ module ev_top #(
       .irq_flush_i(csr_irq_flush),
       .runnable_o(csr_runnable),
       .busy_o(csr_busy),
-      .axil_pending_o(csr_axil_pending),
+      .axil_pending_o(csr_axil_held),
       .irq_o(irq_o)
   );
 
@@ -681,6 +682,10 @@ module ev_top #(
         kes_buf_req_valid || kes_stop;
     unit_active[ev_pkg::GateFix] = fix_busy || xf_spad_req_valid || pbuf_req_valid || fix_clear;
   end
+
+  // An access is pending from its VALID on, and ev_csr only counts what its port holds
+  assign csr_axil_pending = csr_axil_held || s_axil_req_i.aw_valid || s_axil_req_i.w_valid ||
+      s_axil_req_i.ar_valid;
 
   ev_pwr #(
       .Cfg(Cfg)

@@ -702,7 +702,8 @@ class ev_csr_tests;
     host.wait_cycles(10);
     if (vif.runnable || vif.busy) ev_tb_log::error("hold", "runnable or busy while empty");
 
-    // readys drop, a waiting access shows as pending and is taken after the hold
+    // readys drop, and a waiting access is taken after the hold. The port holds nothing
+    // meanwhile, so pending stays low (the top level adds the VALIDs)
     @(negedge vif.clk_i);
     vif.hold = 1;
     @(negedge vif.clk_i);
@@ -714,13 +715,15 @@ class ev_csr_tests;
       begin
         `EV_POLL(vif.axil_req.aw_valid || vif.axil_req.w_valid)
         #1;
-        if (!vif.axil_pending) ev_tb_log::error("hold", "VALID not seen as pending");
+        if (vif.axil_pending) ev_tb_log::error("hold", "held-off access seen as pending");
         repeat (30) begin
           @(negedge vif.clk_i);
           if (vif.axil_rsp.aw_ready || vif.axil_rsp.w_ready)
             ev_tb_log::error("hold", "write taken under hold");
         end
         vif.hold = 0;
+        `EV_POLL(vif.axil_rsp.b_valid)
+        if (!vif.axil_pending) ev_tb_log::error("hold", "write in the port not seen as pending");
       end
     join
     expect_read(ev_csr_sw::qreg(0, QRegCoal), 5, "write held over a hold");
