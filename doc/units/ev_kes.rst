@@ -320,7 +320,9 @@ arise at the top level. In a solve, the first cycle with ``stop_i`` high ends it
   cycle of the stop. A request that is up stays up until ``pass_ready_i``, as the
   handshake requires, and the unit waits for that pass's ``pass_done_valid_i``.
 * An own sweep is dropped with everything in its pipeline, and an inversion in flight
-  and the degree tracker run out (23 and 3 cycles at most).
+  and the degree tracker run out (23 and 3 cycles at most). ev_kes_lambda, like the
+  pass port, sees the stop through a register, so an inversion can still start in the
+  first cycle of the stop, and the stop then waits for it to run out.
 * The rest of the r_0 column is taken and dropped up to ``coef_last_i``, with
   ``coef_ready_o`` high, also when the stop comes before the column's first
   coefficient. This relies on ev_seq sending the whole column after every accepted
@@ -370,7 +372,8 @@ stage. Two paths needed changes:
 * ``stop_i`` to ``cmd_ready_o``, ``pass_valid_o`` and ``done_o`` were combinational.
   The ready is now a register, and the pass port and the done see the stop a cycle
   late (see Stop). In the layout a path from one port of the unit's part to another
-  has no share of the cycle.
+  has no share of the cycle. The same holds for the start of ev_kes_lambda, which is
+  a part of its own, so it too sees only the registered stop.
 
 The new leading-term and affine paths follow the same rule: every product has a
 stage of its own, and the XOR that follows a product goes into the next stage.

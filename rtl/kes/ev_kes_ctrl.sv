@@ -396,7 +396,9 @@ module ev_kes_ctrl #(
   assign track_arm_o = (phase_q == PhFinalInv) && xform_last_pass_i;
   assign track_col_o = window_col(ra_q);
 
-  assign lambda_start_o = (phase_q == PhLambda) && launch && !stopping;
+  // ev_kes_lambda is a layout part of its own, so its start sees the stop through stop_q
+  // only. An inversion that starts in the first cycle of a stop runs out before PhStop ends.
+  assign lambda_start_o = (phase_q == PhLambda) && launch && !stop_q;
   assign lambda_lead_o = lead_b_q;
   assign lambda_next_o = next_b_q;
   assign lambda_dividend_lead_o = lead_a_q;
