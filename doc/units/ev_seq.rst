@@ -496,6 +496,16 @@ its done, and ev_seq otherwise. The owner only changes while its predecessor has
 nothing in flight, because every command is issued with the pass generator idle, and
 pass dones go back to the owner of the pass in flight.
 
+A pass of ev_loc or ev_kes goes through a one-entry register in the router. Their
+readys depend only on that register and on the owner, the register offers the pass to
+ev_xform from the next cycle on, and it takes the next pass once ev_xform has taken
+the last. Their pass dones are registered on the way back, so ev_loc and ev_kes see
+``pass_done`` one cycle after ev_xform gives it. A pass of ev_loc or ev_kes thus
+spends two cycles more in the router than a pass of ev_seq. ev_seq is a layout part of
+its own, and a path from one of its ports to another through logic has no share of
+the cycle there, so the pass port must not pass ``pass_ready_i``, a valid, a pass or a
+done straight through.
+
 At each pass handshake the router registers the pass's ``buffer`` field and steers
 ev_xform's buffer port by it until the next handshake: ``BufParity`` to the parity
 buffer, ``BufLocator`` and ``BufSolver`` to the ports toward ev_loc and ev_kes. Every
@@ -503,15 +513,26 @@ store takes ev_xform's request one cycle late (``BufReqLatency``) and answers a 
 four cycles after ev_xform issued it, so the response mux needs no delay line. The
 router registers the request of the parity buffer and of ev_loc's store, and ev_kes
 registers its own at its input, so its request is passed on unregistered. ev_xform is
-built with the longer buffer-port latencies to match. The parity buffer has a second requester, ``ev_seq_coef``, which reads
-one column for ev_kes while no pass uses the parity buffer. Each of its reads fetches
+built with the longer buffer-port latencies to match. The buffer port therefore still
+passes logic between ports of the ``seq`` layout part: ev_xform's request goes on to
+ev_kes without a flop, and the answers of ev_loc's and ev_kes's stores reach ev_xform
+through the response mux (see the known issues, Paths through a part).
+
+The parity buffer has a second requester, ``ev_seq_coef``, which reads one column for
+ev_kes while no pass uses the parity buffer. Each of its reads fetches
 eight rows of the column, which the bank map places in eight different bank groups.
 
 The router also registers ev_fix's configuration with each pass: the mode of the
 pass (off for every pass of ev_loc and ev_kes and for every pass of a transform but
 its last), ``|B|``, T, the tile width and the first column to check. A pass whose configuration differs from the
-held one waits while ev_fix is busy, so the configuration never changes under a
-request that ev_fix still holds. Consecutive passes with ev_fix off do not wait.
+held one waits while ev_fix was busy in the cycle before or a pass is in flight.
+ev_fix only turns busy on the requests of a pass in flight, so these two cover every
+cycle in which it is busy, and the configuration never changes under a request that
+ev_fix still holds. ``fix_busy_i`` itself does not reach the pass port. Consecutive
+passes with ev_fix off do not wait. The erasure count of the configuration is
+``bad_count_i`` of the cycle before, and an assertion checks at every handshake with
+ev_fix on that it has not moved since. The KES command likewise carries the count
+that was registered when the solve was offered.
 
 Errors, abort and drain
 -----------------------
@@ -751,6 +772,8 @@ Every struct type is a type parameter, filled by ev_top from
      - in, out
      - Pass requests of ev_loc and ev_kes with the handshake of the pass port
        (``valid_i``, ``ready_o``, ``pass_i``, ``done_valid_o``, ``done_o``).
+       ``ready_o`` comes from the router's pass register and the owner, and the done
+       follows ``pass_done_valid_i`` by one cycle.
    * - ``loc_buf_req_valid_o``, ``loc_buf_req_o``, ``loc_buf_rsp_i``
      - out, out, in
      - ev_xform's buffer-port requests during a ``BufLocator`` pass, to ev_loc's

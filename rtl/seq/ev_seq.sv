@@ -432,6 +432,7 @@ module ev_seq #(
   logic pbuf_valid;
   arr_req_t pbuf_req;
   arr_rsp_t pbuf_rsp;
+  pass_done_t ext_pass_done;
 
   always_comb begin
     if (own_loc) owner = ev_pkg::PassOwnerLoc;
@@ -462,6 +463,8 @@ module ev_seq #(
       .kes_pass_ready_o(kes_pass_ready_o),
       .kes_pass_i(kes_pass_i),
       .kes_pass_done_valid_o(kes_pass_done_valid_o),
+      .pass_done_i(pass_done_i),
+      .ext_pass_done_o(ext_pass_done),
       .pass_valid_o(pass_valid_o),
       .pass_ready_i(pass_ready_i),
       .pass_o(pass_o),
@@ -485,8 +488,8 @@ module ev_seq #(
       .in_flight_o(xf_in_flight)
   );
 
-  assign loc_pass_done_o = pass_done_i;
-  assign kes_pass_done_o = pass_done_i;
+  assign loc_pass_done_o = ext_pass_done;
+  assign kes_pass_done_o = ext_pass_done;
   assign passes_idle = generator_idle && !xf_in_flight;
 
   // Parity-buffer column toward ev_kes
@@ -513,12 +516,20 @@ module ev_seq #(
       .coef_last_o(kes_coef_last_o)
   );
 
-  // ev_fix configuration of the offered pass, held by the router with the pass in ev_xform
+  // ev_fix configuration of the offered pass, held by the router with the pass in ev_xform.
+  // The erasure count is taken a cycle late, to keep ev_rdma's count off the pass port.
+  logic [IndexWidth-1:0] fix_erasures_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fix_erasures_q <= '0;
+    else fix_erasures_q <= bad_count_i;
+  end
+
   always_comb begin
     seq_fix_cfg = '0;
     seq_fix_cfg.mode = seq_fix_mode;
     if (seq_fix_mode != ev_pkg::FixOff) begin
-      seq_fix_cfg.erasures = bad_count_i;
+      seq_fix_cfg.erasures = fix_erasures_q;
       seq_fix_cfg.rows = IndexWidth'(1) << ctx.lg_t;
       seq_fix_cfg.col_count = fix_col_count;
       seq_fix_cfg.col_from = fix_col_from;
@@ -618,6 +629,10 @@ module ev_seq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_stop_o |-> !load_valid_o && !write_valid_o && !loc_cmd_valid_o)
   else $error("ev_seq: stop while a command is offered");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seq_pass_valid && seq_pass_ready && seq_fix_mode != ev_pkg::FixOff |->
+      fix_erasures_q == bad_count_i)
+  else $error("ev_seq: erasure count moved under a pass with ev_fix on");
 `endif
 
 endmodule

@@ -169,11 +169,20 @@ module ev_seq_dec_tile #(
   assign no_solver = run_i && (cmp_q == CmpSolve) && (solves_q != limit_q) && !write_busy_i &&
       !coef_busy_i && (lg_t_i == '0);
 
+  // The erasure count of the command is registered when the solve is offered, to keep
+  // ev_rdma's count off the command port (it is settled long before a solve)
+  logic [IndexWidth-1:0] kes_erasures_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) kes_erasures_q <= '0;
+    else if (!kes_valid_q) kes_erasures_q <= bad_count_i;
+  end
+
   always_comb begin
     kes_o = '0;
     kes_o.lg_t = lg_t_i;
     kes_o.lg_n = lg_n_i;
-    kes_o.erasures = bad_count_i;
+    kes_o.erasures = kes_erasures_q;
   end
 
   // Tile program
@@ -486,6 +495,9 @@ module ev_seq_dec_tile #(
   else $error("ev_seq_dec_tile: solve dropped before it was taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni) begin_i |-> cmp_q == CmpIdle)
   else $error("ev_seq_dec_tile: tile started while the program runs");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kes_valid_o |-> kes_o.erasures == bad_count_i)
+  else $error("ev_seq_dec_tile: erasure count moved under an offered solve");
 `endif
 
 endmodule

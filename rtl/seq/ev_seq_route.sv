@@ -5,6 +5,11 @@
 // way. A pass that would change that configuration waits until ev_fix is idle. Every store
 // takes ev_xform's request BufReqLatency cycles after it is issued: the router registers it
 // for the parity buffer and ev_loc's store, and ev_kes registers its own at its input.
+//
+// ev_seq is a layout part of its own, so the pass port must not pass logic from one of its
+// ports to another. A pass of ev_loc or ev_kes is taken into a one-entry register first,
+// their pass dones are registered, and the wait for ev_fix uses its busy a cycle late,
+// widened by the pass in flight.
 
 module ev_seq_route #(
     parameter type arr_req_t = logic,
@@ -22,19 +27,21 @@ module ev_seq_route #(
     input ev_pkg::pass_owner_e owner_i,
 
     // Pass requests of the three owners
-    input  logic     seq_pass_valid_i,
-    output logic     seq_pass_ready_o,
-    input  pass_t    seq_pass_i,
-    input  fix_cfg_t seq_fix_cfg_i,
-    output logic     seq_pass_done_valid_o,
-    input  logic     loc_pass_valid_i,
-    output logic     loc_pass_ready_o,
-    input  pass_t    loc_pass_i,
-    output logic     loc_pass_done_valid_o,
-    input  logic     kes_pass_valid_i,
-    output logic     kes_pass_ready_o,
-    input  pass_t    kes_pass_i,
-    output logic     kes_pass_done_valid_o,
+    input  logic       seq_pass_valid_i,
+    output logic       seq_pass_ready_o,
+    input  pass_t      seq_pass_i,
+    input  fix_cfg_t   seq_fix_cfg_i,
+    output logic       seq_pass_done_valid_o,
+    input  logic       loc_pass_valid_i,
+    output logic       loc_pass_ready_o,
+    input  pass_t      loc_pass_i,
+    output logic       loc_pass_done_valid_o,
+    input  logic       kes_pass_valid_i,
+    output logic       kes_pass_ready_o,
+    input  pass_t      kes_pass_i,
+    output logic       kes_pass_done_valid_o,
+    input  pass_done_t pass_done_i,
+    output pass_done_t ext_pass_done_o,
 
     // ev_xform's pass port
     output logic  pass_valid_o,
@@ -73,42 +80,50 @@ module ev_seq_route #(
   fix_cfg_t next_cfg;
   logic hold;
   logic in_flight_q;
+  logic fix_busy_q;
 
   logic offer;
   pass_t offered;
   logic handshake;
+  logic seq_owns;
 
-  always_comb begin
-    case (owner_i)
-      ev_pkg::PassOwnerLoc: begin
-        offer   = loc_pass_valid_i;
-        offered = loc_pass_i;
-      end
-      ev_pkg::PassOwnerKes: begin
-        offer   = kes_pass_valid_i;
-        offered = kes_pass_i;
-      end
-      default: begin
-        offer   = seq_pass_valid_i;
-        offered = seq_pass_i;
-      end
-    endcase
+  // Pass register of ev_loc and ev_kes
+  logic ext_valid_q;
+  pass_t ext_pass_q;
+  logic ext_take;
+
+  assign seq_owns = (owner_i == ev_pkg::PassOwnerSeq);
+  assign loc_pass_ready_o = !ext_valid_q && (owner_i == ev_pkg::PassOwnerLoc);
+  assign kes_pass_ready_o = !ext_valid_q && (owner_i == ev_pkg::PassOwnerKes);
+  assign ext_take = (loc_pass_valid_i && loc_pass_ready_o) ||
+      (kes_pass_valid_i && kes_pass_ready_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ext_valid_q <= 1'b0;
+    else if (ext_take) ext_valid_q <= 1'b1;
+    else if (handshake && !seq_owns) ext_valid_q <= 1'b0;
   end
+
+  always_ff @(posedge clk_i) begin
+    if (ext_take) ext_pass_q <= (owner_i == ev_pkg::PassOwnerLoc) ? loc_pass_i : kes_pass_i;
+  end
+
+  assign offer   = seq_owns ? seq_pass_valid_i : ext_valid_q;
+  assign offered = seq_owns ? seq_pass_i : ext_pass_q;
 
   // Passes of ev_loc and ev_kes run with ev_fix off
   always_comb begin
     next_cfg = seq_fix_cfg_i;
-    if (owner_i != ev_pkg::PassOwnerSeq) next_cfg.mode = ev_pkg::FixOff;
+    if (!seq_owns) next_cfg.mode = ev_pkg::FixOff;
   end
 
-  assign hold = fix_busy_i && (next_cfg != fix_cfg_q);
+  // ev_fix only turns busy on requests of a pass in flight, so the registered busy and the
+  // pass in flight together cover every cycle in which it is busy
+  assign hold = (fix_busy_q || in_flight_q) && (next_cfg != fix_cfg_q);
   assign pass_valid_o = offer && !hold;
   assign pass_o = offered;
   assign handshake = pass_valid_o && pass_ready_i;
-
-  assign seq_pass_ready_o = pass_ready_i && !hold && (owner_i == ev_pkg::PassOwnerSeq);
-  assign loc_pass_ready_o = pass_ready_i && !hold && (owner_i == ev_pkg::PassOwnerLoc);
-  assign kes_pass_ready_o = pass_ready_i && !hold && (owner_i == ev_pkg::PassOwnerKes);
+  assign seq_pass_ready_o = pass_ready_i && !hold && seq_owns;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -116,7 +131,9 @@ module ev_seq_route #(
       buffer_q <= ev_pkg::BufParity;
       fix_cfg_q <= '0;
       in_flight_q <= 1'b0;
+      fix_busy_q <= 1'b0;
     end else begin
+      fix_busy_q <= fix_busy_i;
       if (handshake) begin
         flight_owner_q <= owner_i;
         buffer_q <= offered.buffer;
@@ -128,9 +145,29 @@ module ev_seq_route #(
     end
   end
 
+  // Pass done, registered toward ev_loc and ev_kes
+  logic loc_done_valid_q;
+  logic kes_done_valid_q;
+  pass_done_t ext_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loc_done_valid_q <= 1'b0;
+      kes_done_valid_q <= 1'b0;
+    end else begin
+      loc_done_valid_q <= pass_done_valid_i && (flight_owner_q == ev_pkg::PassOwnerLoc);
+      kes_done_valid_q <= pass_done_valid_i && (flight_owner_q == ev_pkg::PassOwnerKes);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pass_done_valid_i) ext_done_q <= pass_done_i;
+  end
+
   assign seq_pass_done_valid_o = pass_done_valid_i && (flight_owner_q == ev_pkg::PassOwnerSeq);
-  assign loc_pass_done_valid_o = pass_done_valid_i && (flight_owner_q == ev_pkg::PassOwnerLoc);
-  assign kes_pass_done_valid_o = pass_done_valid_i && (flight_owner_q == ev_pkg::PassOwnerKes);
+  assign loc_pass_done_valid_o = loc_done_valid_q;
+  assign kes_pass_done_valid_o = kes_done_valid_q;
+  assign ext_pass_done_o = ext_done_q;
   assign fix_cfg_o = fix_cfg_q;
   assign in_flight_o = in_flight_q;
 
@@ -204,6 +241,15 @@ module ev_seq_route #(
       flight_owner_q
   ))
   else $error("ev_seq_route: pass owner changed under a pass");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fix_busy_i |-> fix_busy_q || in_flight_q)
+  else $error("ev_seq_route: ev_fix busy outside the cover of the pass hold");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ext_valid_q |-> !seq_owns)
+  else $error("ev_seq_route: pass of ev_loc or ev_kes left behind at a change of owner");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ext_valid_q && !handshake |=> !settled_q || $stable(
+      owner_i
+  ))
+  else $error("ev_seq_route: owner changed under a registered pass");
 `endif
 
 endmodule

@@ -3,7 +3,8 @@
 bind ev_seq_route ev_seq_route_props #(
     .PassBits($bits(pass_o)),
     .ReqBits ($bits(xf_buf_req_i)),
-    .RspBits ($bits(xf_buf_rsp_o))
+    .RspBits ($bits(xf_buf_rsp_o)),
+    .DoneBits($bits(pass_done_i))
 ) u_route_props (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
@@ -27,6 +28,8 @@ bind ev_seq_route ev_seq_route_props #(
     .pass_ready_i         (pass_ready_i),
     .pass_o               (pass_o),
     .pass_done_valid_i    (pass_done_valid_i),
+    .pass_done_i          (pass_done_i),
+    .ext_pass_done_o      (ext_pass_done_o),
     .xf_buf_req_valid_i   (xf_buf_req_valid_i),
     .xf_buf_req_i         (xf_buf_req_i),
     .xf_buf_rsp_o         (xf_buf_rsp_o),

@@ -17,6 +17,7 @@ module ev_seq_route_formal (
     input logic                [1:0] seq_fix_arg_i,
     input logic                      pass_ready_i,
     input logic                      pass_done_valid_i,
+    input logic                      pass_done_i,
     input logic                      fix_busy_i,
     input logic                      xf_buf_req_valid_i,
     input logic                [3:0] xf_buf_req_i,
@@ -60,6 +61,7 @@ module ev_seq_route_formal (
   logic     kes_buf_req_valid;
   word_t    kes_buf_req;
   logic     in_flight;
+  logic     ext_pass_done;
 
   assign seq_pass = '{buffer: seq_buffer_i, tag: seq_tag_i};
   assign loc_pass = '{buffer: loc_buffer_i, tag: loc_tag_i};
@@ -89,6 +91,8 @@ module ev_seq_route_formal (
       .kes_pass_ready_o     (kes_pass_ready),
       .kes_pass_i           (kes_pass),
       .kes_pass_done_valid_o(kes_pass_done_valid),
+      .pass_done_i          (pass_done_i),
+      .ext_pass_done_o      (ext_pass_done),
       .pass_valid_o         (pass_valid),
       .pass_ready_i         (pass_ready_i),
       .pass_o               (pass),
@@ -115,7 +119,8 @@ module ev_seq_route_formal (
   ev_seq_route_props #(
       .PassBits($bits(pass_t)),
       .ReqBits ($bits(word_t)),
-      .RspBits ($bits(word_t))
+      .RspBits ($bits(word_t)),
+      .DoneBits(1)
   ) u_props (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -139,6 +144,8 @@ module ev_seq_route_formal (
       .pass_ready_i         (pass_ready_i),
       .pass_o               (pass),
       .pass_done_valid_i    (pass_done_valid_i),
+      .pass_done_i          (pass_done_i),
+      .ext_pass_done_o      (ext_pass_done),
       .xf_buf_req_valid_i   (xf_buf_req_valid_i),
       .xf_buf_req_i         (xf_buf_req_i),
       .xf_buf_rsp_o         (xf_buf_rsp),

@@ -3,7 +3,8 @@
 module ev_seq_route_props #(
     parameter int unsigned PassBits = 8,
     parameter int unsigned ReqBits  = 8,
-    parameter int unsigned RspBits  = 8
+    parameter int unsigned RspBits  = 8,
+    parameter int unsigned DoneBits = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,6 +31,8 @@ module ev_seq_route_props #(
     input logic                              pass_ready_i,
     input logic               [PassBits-1:0] pass_o,
     input logic                              pass_done_valid_i,
+    input logic               [DoneBits-1:0] pass_done_i,
+    input logic               [DoneBits-1:0] ext_pass_done_o,
 
     // Buffer port and the three stores
     input logic               xf_buf_req_valid_i,
@@ -63,11 +66,51 @@ module ev_seq_route_props #(
   assign loc_take  = loc_pass_valid_i && loc_pass_ready_o;
   assign kes_take  = kes_pass_valid_i && kes_pass_ready_o;
 
-  always_comb begin
-    take_buffer = seq_buffer_i;
-    if (loc_take) take_buffer = loc_buffer_i;
-    if (kes_take) take_buffer = kes_buffer_i;
+  // Pass of ev_loc or ev_kes waiting in the router's register
+  logic                               ext_q;
+  ev_pkg::pass_owner_e                ext_owner_q;
+  logic                [PassBits-1:0] ext_pass_q;
+  ev_pkg::xf_buffer_e                 ext_buffer_q;
+  logic                               seq_owns;
+
+  assign seq_owns = owner_i == ev_pkg::PassOwnerSeq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ext_q <= 1'b0;
+      ext_owner_q <= ev_pkg::PassOwnerLoc;
+      ext_buffer_q <= ev_pkg::BufParity;
+    end else if (loc_take || kes_take) begin
+      ext_q <= 1'b1;
+      ext_owner_q <= loc_take ? ev_pkg::PassOwnerLoc : ev_pkg::PassOwnerKes;
+      ext_buffer_q <= loc_take ? loc_buffer_i : kes_buffer_i;
+    end else if (port_take && !seq_owns) begin
+      ext_q <= 1'b0;
+    end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (loc_take || kes_take) ext_pass_q <= loc_take ? loc_pass_i : kes_pass_i;
+  end
+
+  assign take_buffer = seq_owns ? seq_buffer_i : ext_buffer_q;
+
+  // Pass done toward ev_loc and ev_kes, a cycle after ev_xform's
+  logic                loc_done_q;
+  logic                kes_done_q;
+  logic [DoneBits-1:0] done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loc_done_q <= 1'b0;
+      kes_done_q <= 1'b0;
+    end else begin
+      loc_done_q <= pass_done_valid_i && flight_owner_q == ev_pkg::PassOwnerLoc;
+      kes_done_q <= pass_done_valid_i && flight_owner_q == ev_pkg::PassOwnerKes;
+    end
+  end
+
+  always_ff @(posedge clk_i) done_q <= pass_done_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,15 +144,18 @@ module ev_seq_route_props #(
 
   always_ff @(posedge clk_i) late_req_q <= xf_buf_req_i;
 
-  // Neighbours: ev_seq names a legal owner and buffer and keeps its coefficient reads out
-  // of a parity pass, ev_xform takes one pass at a time and ends only the one it took
+  // Neighbours: ev_seq names a legal owner and buffer, keeps its coefficient reads out
+  // of a parity pass and keeps the owner while a pass of ev_loc or ev_kes waits, ev_xform
+  // takes one pass at a time and ends only the one it took
   logic owner_legal;
+  logic owner_kept;
   logic buffer_legal;
   logic xform_one_pass;
   logic xform_done_taken;
   logic coef_outside_pass;
 
   assign owner_legal = owner_i != ev_pkg::pass_owner_e'(2'd3);
+  assign owner_kept = !ext_q || owner_i == ext_owner_q;
   assign buffer_legal = !(seq_pass_valid_i && seq_buffer_i == ev_pkg::xf_buffer_e'(2'd3)) &&
       !(loc_pass_valid_i && loc_buffer_i == ev_pkg::xf_buffer_e'(2'd3)) &&
       !(kes_pass_valid_i && kes_buffer_i == ev_pkg::xf_buffer_e'(2'd3));
@@ -128,13 +174,13 @@ module ev_seq_route_props #(
 
   assign pass_single = !(seq_pass_ready_o && loc_pass_ready_o) &&
       !(seq_pass_ready_o && kes_pass_ready_o) && !(loc_pass_ready_o && kes_pass_ready_o);
-  assign pass_match = port_take == (seq_take || loc_take || kes_take);
-  assign pass_payload = !port_take || (seq_take && pass_o == seq_pass_i) ||
-      (loc_take && pass_o == loc_pass_i) || (kes_take && pass_o == kes_pass_i);
+  assign pass_match = seq_owns ? port_take == seq_take && !loc_take && !kes_take :
+      !seq_take && (!port_take || ext_q) && !(ext_q && (loc_take || kes_take));
+  assign pass_payload = !port_take || (seq_owns ? pass_o == seq_pass_i : pass_o == ext_pass_q);
   assign done_owner =
       seq_pass_done_valid_o == (pass_done_valid_i && flight_owner_q == ev_pkg::PassOwnerSeq) &&
-      loc_pass_done_valid_o == (pass_done_valid_i && flight_owner_q == ev_pkg::PassOwnerLoc) &&
-      kes_pass_done_valid_o == (pass_done_valid_i && flight_owner_q == ev_pkg::PassOwnerKes);
+      loc_pass_done_valid_o == loc_done_q && kes_pass_done_valid_o == kes_done_q &&
+      (!(loc_done_q || kes_done_q) || ext_pass_done_o == done_q);
   assign flight_match = in_flight_o == flight_q;
 
   // Buffer port: while a pass runs, only the store its handshake chose sees ev_xform's
@@ -174,6 +220,7 @@ module ev_seq_route_props #(
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       owner_legal_m : assume (owner_legal);
+      owner_kept_m : assume (owner_kept);
       buffer_legal_m : assume (buffer_legal);
       xform_one_pass_m : assume (xform_one_pass);
       xform_done_taken_m : assume (xform_done_taken);
@@ -199,6 +246,7 @@ module ev_seq_route_props #(
   default disable iff (!rst_ni);
 
   owner_legal_a : assert property (owner_legal);
+  owner_kept_a : assert property (owner_kept);
   buffer_legal_a : assert property (buffer_legal);
   xform_one_pass_a : assert property (xform_one_pass);
   xform_done_taken_a : assert property (xform_done_taken);
