@@ -961,7 +961,8 @@ Part sizes
 ~~~~~~~~~~
 
 The parts on ``b0e5b16`` were synthesized and timed by ``make synth-part-PART`` one at
-a time, with two threads, beside the full-size synthesis. Their cells are counted after
+a time, with two threads, beside the full-size synthesis, and the rows on later commits
+the same way. Their cells are counted after
 the pre-placement buffering, and WC setup is the worst setup slack in ps at the slow
 corner, with an ideal clock and no wires. The other rows are older and were counted
 before any buffering unless the last column says otherwise.
@@ -984,10 +985,10 @@ before any buffering unless the last column says otherwise.
      - ``synth-part-top``, ``b940b75``, before buffering
    * - ``csr``
      - ``u_top.u_csr``
-     - 33,387
+     - 30,240
      - 0
-     - -435
-     - ``synth-part-csr``, ``b0e5b16``
+     - +494
+     - ``synth-part-csr``, ``58c06f5``
    * - ``spad``
      - ``u_top.u_spad``
      - 30,997
@@ -996,10 +997,10 @@ before any buffering unless the last column says otherwise.
      - before the decode units
    * - ``seq``
      - ``u_top.u_seq``
-     - 32,632
+     - 29,534
      - 16
-     - -799
-     - ``synth-part-seq``, ``b0e5b16``
+     - -387
+     - ``synth-part-seq``, ``fffc88b``
    * - ``twid``
      - ``u_top.u_twid``
      - 5,948
@@ -1092,10 +1093,10 @@ before any buffering unless the last column says otherwise.
      - ``synth-part-loc_forney``, ``b0e5b16``
    * - ``kes``
      - ``u_top.u_kes`` less the lambda update
-     - 27,477
+     - 24,567
      - 16
-     - -237
-     - ``synth-part-kes``, ``b0e5b16``
+     - +782
+     - ``synth-part-kes``, ``3dc012a``
    * - ``kes_lambda``
      - ``u_top.u_kes.u_lambda``
      - 25,606
@@ -1115,7 +1116,7 @@ ev_wdma has gained its read-data and burst FIFOs, and whole it came to 57,460 ce
 the front end (``u_front``) first. It took the rest down to 31,388 cells but has
 combinational paths from the slot table to its item output 1,360 ps over budget, against
 775 ps for the worst such path of the issue stage, and the rest with the issue stage cut
-out is 40,185 cells, at the limit. ev_kes with its lambda update cut out is 27,477
+out is 40,185 cells, at the limit. ev_kes with its lambda update cut out is 24,567
 cells and the lambda update 25,606, so the split made on estimates holds.
 
 Every part that fails setup after synthesis does so on a path that enters it and
@@ -1129,18 +1130,14 @@ leaves it again through logic, so it fails under any placement (see Budgets at a
      - From
      - To
      - WC setup (ps)
-   * - ``csr``
-     - ``axil_req_i``
-     - ``axil_pending_o``
-     - -435
    * - ``seq``
-     - ``bad_count_i``
-     - ``kes_pass_ready_o``, ``loc_pass_ready_o``, ``pass_valid_o``
-     - -799
+     - ``kes_buf_rsp_i``, ``loc_buf_rsp_i``
+     - ``pbuf_rsp_o``
+     - -387
    * - ``seq``
-     - ``kes_pass_i``
-     - ``pass_o``
-     - -414
+     - ``pbuf_req_valid_i``, ``pbuf_req_i``
+     - ``kes_buf_req_valid_o``, ``kes_buf_req_o``
+     - -352
    * - ``rdma``
      - ``m_axi_rsp_i``, ``job_stop_i``
      - ``desc_req_ready_o``, ``load_done_valid_o``
@@ -1161,10 +1158,6 @@ leaves it again through logic, so it fails under any placement (see Budgets at a
      - ``burst_i``, ``ctx_rd_id_i``
      - ``aw_event_valid_o``, ``ctx_rd_o``
      - -775
-   * - ``kes``
-     - ``stop_i``
-     - ``u_lambda.start_i``
-     - -237
 
 The parts add up to more than the whole build they came from, because nothing is
 optimized across a cut. A constant tied at the top level, for example, no longer

@@ -48,9 +48,22 @@ Features not built
        a flop on one side of the cut in the RTL or a cut elsewhere, so these parts
        cannot pass layout as they are. The paths found under the earlier 50 % budget in
        ``fix``, ``loc_forney`` and ``wdma`` are registered, and ``fix`` and
-       ``loc_forney`` have no failing path (+636 ps and +637 ps). Wires that pass
-       straight through a part (the Forney, scale, buffer-port and bad-row wires of
-       ``loc``, for example) now have 5 % of the cycle in that part and 5 % in its
+       ``loc_forney`` have no failing path (+636 ps and +637 ps). The ``csr`` and
+       ``kes`` paths and the pass-port paths of ``seq`` now have a flop at the cut
+       (see the ev_csr, ev_kes and ev_seq sections). ``make synth-part-csr`` on
+       ``58c06f5`` gives +493.5 ps and ``make synth-part-kes`` on ``3dc012a`` +781.9 ps.
+       Each pass of ev_loc and ev_kes now spends two cycles more in ev_seq's router, and
+       ``tb-test-recover_perf`` has not been run since, so the RECOVER figure is from
+       before. In ``make synth-part-seq`` on ``fffc88b`` the
+       pass-port paths are gone, and ``seq`` fails by 387.4 ps on its buffer port alone.
+       ev_xform's request goes on to ev_kes's store without a flop (``pbuf_req_i`` to
+       ``kes_buf_req_o``, -352 ps), and the answers of ev_loc's and ev_kes's stores
+       reach ev_xform through the router's response multiplexer (``kes_buf_rsp_i`` and
+       ``loc_buf_rsp_i`` to ``pbuf_rsp_o``, -387 ps). The request needs ev_kes's input
+       register moved into the router, and the answer either a register, for which the
+       fixed buffer-port latency has no room, or the multiplexer placed in the top
+       part. Wires that pass straight through a part (the Forney, scale, buffer-port
+       and bad-row wires of ``loc``, for example) now have 5 % of the cycle in that part and 5 % in its
        parent (see the implementation notes, Budgets at a cut), and ``loc`` meets them
        with +87 ps after synthesis.
    * - Synthesis of the full default build
