@@ -187,6 +187,7 @@ module ev_rdma #(
   logic [CmdSlots-1:0] failed_q;
   logic [CmdSlots-1:0] walk_done_q;
   logic [CmdSlots-1:0] nonzero_q;
+  logic [CmdSlots-1:0] slot_dead;
   logic [CountWidth-1:0] count_q[CmdSlots];
   load_cmd_t [CmdSlots-1:0] cmd_q;
   logic [CmdSlots-1:0][LenWidth-1:0] rowlen_q;
@@ -200,7 +201,7 @@ module ev_rdma #(
     for (int unsigned slot = 0; slot < CmdSlots; slot++) begin
       slots[slot].valid = valid_q[slot];
       slots[slot].queued = queued_q[slot];
-      slots[slot].dead = cancelled_q[slot] || failed_q[slot];
+      slots[slot].dead = slot_dead[slot];
       slots[slot].kind = cmd_q[slot].kind;
       slots[slot].half = cmd_q[slot].half;
       slots[slot].lg_cols = cmd_q[slot].lg_cols;
@@ -218,6 +219,8 @@ module ev_rdma #(
       slots[slot].end_byte = end_byte_q[slot];
     end
   end
+
+  assign slot_dead = cancelled_q | failed_q;
 
   // Submodule wiring
   logic take_valid;
@@ -397,7 +400,6 @@ module ev_rdma #(
   ) u_ret (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .active_i        (active_q),
       .r_valid_i       (m_axi_rsp_i.r_valid),
       .r_i             (m_axi_rsp_i.r),
       .r_ready_o       (r_ready),
@@ -424,7 +426,8 @@ module ev_rdma #(
       .err_slot_o      (err_slot),
       .err_row_o       (err_row),
       .err_pointers_o  (err_pointers),
-      .busy_o          (ret_busy)
+      .busy_o          (ret_busy),
+      .job_start_i     (job_start_i)
   );
 
   ev_rdma_align #(
@@ -453,7 +456,7 @@ module ev_rdma #(
   ) u_wrmux (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .stop_i         (job_stop_i),
+      .dead_i         (slot_dead),
       .data_valid_i   (wr_valid),
       .data_ready_o   (wr_ready),
       .data_i         (wr_item),
@@ -550,7 +553,8 @@ module ev_rdma #(
       err_q <= 1'b0;
       err_index_q <= '0;
     end else begin
-      err_event_q <= err_valid && !cancelled_q[err_slot];
+      // Every command of the job is cancelled by a stop, so an error in its cycle is too
+      err_event_q <= err_valid && !cancelled_q[err_slot] && !job_stop_i;
       err_slot_q <= err_slot;
       err_row_q <= err_row;
       err_pointers_q <= err_pointers;
@@ -643,11 +647,27 @@ module ev_rdma #(
     load_done_o.error = failed_q[head];
     load_done_o.error_index = failed_q[head] ? err_index_q : ev_pkg::NoShard;
   end
-  // A command that retires in the cycle of a stop counts as cancelled
-  assign load_done_valid_o = retire && !cancelled_q[head] && !job_stop_i;
+  // A command that retires in the cycle of a stop is still reported. Only the slots
+  // cancelled by the stop, from the next cycle on, are not.
+  assign load_done_valid_o = retire && !cancelled_q[head];
+
+  // The busy flags of the return path and the realigner are taken a cycle late. Each
+  // can only turn busy while an ID of a read, or the return path before it, is busy.
+  logic ret_busy_q;
+  logic align_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_busy_q   <= 1'b0;
+      align_busy_q <= 1'b0;
+    end else begin
+      ret_busy_q   <= ret_busy;
+      align_busy_q <= align_busy;
+    end
+  end
 
   assign idle_o = active_q && (valid_q == '0) && !walk_busy && !split_busy && !issue_busy &&
-      !ret_busy && !align_busy && !wrmux_busy && !ptab_busy && !desc_outstanding &&
+      !ret_busy_q && !align_busy_q && !wrmux_busy && !ptab_busy && !desc_outstanding &&
       !err_event_q;
 
   // Assertions
@@ -667,15 +687,10 @@ module ev_rdma #(
       valid_q[head] |-> count_q[head] <= CountWidth'(Cfg.max_reads + 4))
   else $error("ev_rdma: slot count out of range");
 
-  // A descriptor fetch belongs to no job and can return in the cycle of a job start, so
-  // a descriptor beat at the head of the R FIFO does not count as a load in progress
-  logic load_returning;
-
-  assign load_returning = ptr_valid || data_valid || (ret_busy && ctx_rd.dest != DestDesc);
-
+  // ev_rdma_ret checks its own stages, where a descriptor beat may be at a job start
   a_start_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_start_i |-> (valid_q == '0) && !load_returning && !align_busy && !wrmux_busy)
+      job_start_i |-> (valid_q == '0) && !ptr_valid && !data_valid && !align_busy && !wrmux_busy)
   else $error("ev_rdma: job started with loads in progress");
 
   a_no_write_after_stop :

@@ -4,6 +4,9 @@
 // bytes become the low part of scratchpad beat h and its lower o bytes the top
 // of scratchpad beat h - 1. The emitter sends each non-empty part as its own
 // partial write, so an unaligned beat costs two cycles at the write port.
+// Every output comes from a register. A beat that arrives while the emitter is
+// busy waits in a skid register, so the input ready depends on no input, and the
+// emitter sees a slot turn dead one cycle late (ev_rdma_wrmux drops such a write).
 module ev_rdma_align #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
     parameter type slot_t = logic,
@@ -52,6 +55,8 @@ module ev_rdma_align #(
     logic [BeatSyms-1:0] high_en;
     logic [BeatSyms-1:0] sym_nonzero;
     logic [BeatIdxWidth-1:0] beat;
+    logic half;
+    logic [ev_rdma_pkg::LgColsWidth-1:0] lg_cols;
     logic [RowWidth-1:0] row;
     logic [SlotWidth-1:0] slot;
     logic last;
@@ -71,18 +76,43 @@ module ev_rdma_align #(
   logic [UnitWidth-1:0] offset;
   logic [BeatIdxWidth-1:0] low_beat;
 
+  logic skid_q;
+  data_beat_t skid;
+  data_beat_t in_beat;
+  logic in_valid;
+  logic load;
+
   logic held_q;
   aligned_t held;
   logic low_pending_q;
   logic high_pending_q;
-  logic held_dead;
+  logic [SlotWidth-1:0] next_slot;
+  logic held_dead_q;
   logic emit_low;
   logic finish;
 
-  assign in_slot  = slots_i[data_i.slot];
-  assign in_units = data_i.data;
-  assign offset   = data_i.offset;
-  assign low_beat = data_i.beat - BeatIdxWidth'(1);
+  // Skid register, filled only while the emitter holds a beat
+  assign data_ready_o = !skid_q;
+  assign in_valid = skid_q || data_valid_i;
+  assign in_beat = skid_q ? skid : data_i;
+  assign load = in_valid && (!held_q || finish);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_q <= 1'b0;
+      skid   <= '0;
+    end else if (skid_q) begin
+      if (load) skid_q <= 1'b0;
+    end else if (data_valid_i && !load) begin
+      skid_q <= 1'b1;
+      skid   <= data_i;
+    end
+  end
+
+  assign in_slot  = slots_i[in_beat.slot];
+  assign in_units = in_beat.data;
+  assign offset   = in_beat.offset;
+  assign low_beat = in_beat.beat - BeatIdxWidth'(1);
 
   // Rotation, then the enables of both parts by symbol. The row end is kept in
   // bytes because an m = 8 row can end inside a 2-byte unit.
@@ -98,29 +128,27 @@ module ev_rdma_align #(
       last_byte = ev_rdma_pkg::LineOffsetWidth'(first_byte + SymBytes - 1);
       sym_nonzero[sym] = (rotated_syms[sym] != '0);
       high_en[sym] = (first_byte + ev_rdma_pkg::UnitBytes * 32'(offset) < ev_pkg::AxiBeatBytes) &&
-          ((data_i.beat < in_slot.q_last) ||
-           (data_i.beat == in_slot.q_last && last_byte <= in_slot.end_byte));
+          ((in_beat.beat < in_slot.q_last) ||
+           (in_beat.beat == in_slot.q_last && last_byte <= in_slot.end_byte));
       low_en[sym] = (first_byte + ev_rdma_pkg::UnitBytes * 32'(offset) >= ev_pkg::AxiBeatBytes) &&
-          (data_i.beat != '0) &&
+          (in_beat.beat != '0) &&
           ((low_beat < in_slot.q_last) ||
            (low_beat == in_slot.q_last && last_byte <= in_slot.end_byte));
     end
   end
 
   // Emitter: low part first, then the high part
-  assign held_slot = slots_i[held.slot];
-  assign held_dead = held_slot.dead;
+  assign next_slot = load ? in_beat.slot : held.slot;
+  assign held_slot = slots_i[next_slot];
   assign emit_low  = low_pending_q;
 
   always_comb begin
     finish = 1'b0;
     if (held_q) begin
-      if (held_dead || (!low_pending_q && !high_pending_q)) finish = 1'b1;
+      if (held_dead_q || (!low_pending_q && !high_pending_q)) finish = 1'b1;
       else if (wr_ready_i && (low_pending_q ^ high_pending_q)) finish = 1'b1;
     end
   end
-
-  assign data_ready_o = !held_q || finish;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,16 +156,18 @@ module ev_rdma_align #(
       held <= '0;
       low_pending_q <= 1'b0;
       high_pending_q <= 1'b0;
-    end else if (data_valid_i && data_ready_o) begin
+    end else if (load) begin
       held_q <= 1'b1;
       held.data <= rotated;
       held.low_en <= low_en;
       held.high_en <= high_en;
       held.sym_nonzero <= sym_nonzero;
-      held.beat <= data_i.beat;
-      held.row <= data_i.row;
-      held.slot <= data_i.slot;
-      held.last <= data_i.last;
+      held.beat <= in_beat.beat;
+      held.half <= in_slot.half;
+      held.lg_cols <= in_slot.lg_cols;
+      held.row <= in_slot.dst_row + in_beat.row;
+      held.slot <= in_beat.slot;
+      held.last <= in_beat.last;
       low_pending_q <= (low_en != '0);
       high_pending_q <= (high_en != '0);
     end else if (finish) begin
@@ -149,15 +179,21 @@ module ev_rdma_align #(
     end
   end
 
+  // Dead flag of the held beat's slot, one cycle late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) held_dead_q <= 1'b0;
+    else held_dead_q <= held_slot.dead;
+  end
+
   always_comb begin
     logic [BeatSyms-1:0] sym_en;
     logic [BeatIdxWidth-1:0] beat;
     sym_en = emit_low ? held.low_en : held.high_en;
     beat = emit_low ? held.beat - BeatIdxWidth'(1) : held.beat;
     wr_o = '0;
-    wr_o.wr.half = held_slot.half;
-    wr_o.wr.lg_cols = held_slot.lg_cols;
-    wr_o.wr.row = held_slot.dst_row + held.row;
+    wr_o.wr.half = held.half;
+    wr_o.wr.lg_cols = held.lg_cols;
+    wr_o.wr.row = held.row;
     wr_o.wr.col = ColWidth'(beat) << LgBeatSyms;
     wr_o.wr.sym_en = sym_en;
     wr_o.wr.data = held.data;
@@ -166,17 +202,17 @@ module ev_rdma_align #(
     wr_o.nonzero = ((held.sym_nonzero & sym_en) != '0);
   end
 
-  assign wr_valid_o = held_q && !held_dead && (low_pending_q || high_pending_q);
+  assign wr_valid_o = held_q && !held_dead_q && (low_pending_q || high_pending_q);
 
-  assign dec_valid_o = finish && held.last && (held_dead || (!low_pending_q && !high_pending_q));
+  assign dec_valid_o = held_q && held.last && (held_dead_q || (!low_pending_q && !high_pending_q));
   assign dec_slot_o = held.slot;
 
-  assign busy_o = held_q;
+  assign busy_o = held_q || skid_q;
 
   // Assertions
   a_write_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_valid_o && !wr_ready_i |=> held_dead || (wr_valid_o && $stable(
+      wr_valid_o && !wr_ready_i |=> held_dead_q || (wr_valid_o && $stable(
       wr_o
   )))
   else $error("ev_rdma_align: write changed before it was accepted");
@@ -188,6 +224,6 @@ module ev_rdma_align #(
 
   a_beat_in_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      data_valid_i |-> data_i.beat <= in_slot.q_last + BeatIdxWidth'(1))
+      in_valid |-> in_beat.beat <= in_slot.q_last + BeatIdxWidth'(1))
   else $error("ev_rdma_align: beat past the end of its row");
 endmodule

@@ -1,7 +1,9 @@
-// AR issue of ev_rdma: the AR register and the ID context table (ev_id_ctx).
-// A burst takes the lowest free ID when it is loaded into the AR register, and its
-// context is written in the same cycle. The ID stays busy until the return path
-// has seen its last beat. Descriptor fetches go ahead of the splitter.
+// AR issue of ev_rdma: a two-entry AR queue and the ID context table (ev_id_ctx).
+// A burst takes the lowest free ID when it enters the queue, and its context is
+// written in the same cycle. The ID stays busy until the return path has seen its
+// last beat. Descriptor fetches go ahead of the splitter. The queue accepts on its own
+// fill level, so nothing that goes back to ev_csr or the splitter waits on AR ready,
+// and the context of a returning beat is read into a register.
 module ev_rdma_issue #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
     parameter type desc_fetch_req_t = logic,
@@ -60,8 +62,10 @@ module ev_rdma_issue #(
   desc_fetch_req_t desc_info_q;
 
   logic [NumIds-1:0] busy_q;
-  logic ar_valid_q;
-  ev_pkg::axi_ax_t ar_q;
+  logic ar_in_ready;
+  ev_pkg::axi_ax_t ar_d;
+  ctx_t ctx_rd;
+  ctx_t ctx_rd_q;
 
   logic any_free;
   logic [IdWidth-1:0] alloc_id;
@@ -70,7 +74,7 @@ module ev_rdma_issue #(
   logic load;
   ctx_t load_ctx;
 
-  assign slot_free = active_i && (!ar_valid_q || ar_ready_i) && any_free;
+  assign slot_free = active_i && ar_in_ready && any_free;
 
   assign desc_go = desc_req_valid_i && (desc_state_q == DescIdle);
   assign desc_req_ready_o = slot_free && (desc_state_q == DescIdle);
@@ -85,30 +89,31 @@ module ev_rdma_issue #(
     end
   end
 
-  // AR register
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-      ar_q <= '0;
-    end else if (load) begin
-      ar_valid_q <= 1'b1;
-      ar_q.id <= alloc_id;
-      ar_q.addr <= desc_go ? desc_req_i.addr : ar_i.addr;
-      ar_q.len <= desc_go ? '0 : ar_i.len;
-      ar_q.size <= ev_pkg::AxiSize64B;
-      ar_q.burst <= ev_pkg::AxiBurstIncr;
-      ar_q.lock <= 1'b0;
-      ar_q.cache <= AxiCache;
-      ar_q.prot <= AxiProt;
-      ar_q.qos <= '0;
-      ar_q.region <= '0;
-    end else if (ar_ready_i) begin
-      ar_valid_q <= 1'b0;
-    end
+  // AR queue
+  always_comb begin
+    ar_d = '0;
+    ar_d.id = alloc_id;
+    ar_d.addr = desc_go ? desc_req_i.addr : ar_i.addr;
+    ar_d.len = desc_go ? '0 : ar_i.len;
+    ar_d.size = ev_pkg::AxiSize64B;
+    ar_d.burst = ev_pkg::AxiBurstIncr;
+    ar_d.cache = AxiCache;
+    ar_d.prot = AxiProt;
   end
 
-  assign ar_valid_o = ar_valid_q;
-  assign ar_o = ar_q;
+  ev_fifo #(
+      .Depth (2),
+      .data_t(ev_pkg::axi_ax_t)
+  ) u_ar_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (load),
+      .in_ready_o (ar_in_ready),
+      .in_data_i  (ar_d),
+      .out_valid_o(ar_valid_o),
+      .out_ready_i(ar_ready_i),
+      .out_data_o (ar_o)
+  );
 
   // ID contexts
   ev_id_ctx #(
@@ -125,12 +130,20 @@ module ev_rdma_issue #(
       .free_valid_i(free_valid_i),
       .free_id_i   (free_id_i),
       .rd_id_i     (ctx_rd_id_i),
-      .rd_ctx_o    (ctx_rd_o),
+      .rd_ctx_o    (ctx_rd),
       .busy_o      (busy_q)
   );
 
+  // Context of the ID asked for in the previous cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ctx_rd_q <= '0;
+    else ctx_rd_q <= ctx_rd;
+  end
+
+  assign ctx_rd_o = ctx_rd_q;
+
   assign inc_valid_o = load && !desc_go;
-  assign inc_slot_o  = ar_i.ctx.slot;
+  assign inc_slot_o = ar_i.ctx.slot;
 
   // Descriptor fetch state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,7 +168,7 @@ module ev_rdma_issue #(
   assign desc_info_o = desc_info_q;
   assign desc_outstanding_o = (desc_state_q == DescWait);
   assign ids_busy_o = busy_q;
-  assign busy_o = ar_valid_q || (busy_q != '0);
+  assign busy_o = ar_valid_o || (busy_q != '0);
 
   // Assertions
   a_ar_stable :

@@ -173,8 +173,10 @@ module ev_rdma_ptab #(
   assign mark_read = (mark_state_q == MarkRead) && !writer_req;
   assign walker_gnt = !writer_req && !mark_read && !mark_write && table_req_i &&
       (!ptr_req_valid_i || !prefer_lookup_q);
-  assign lookup_gnt = active_i && !writer_req && !mark_read && !mark_write && ptr_req_valid_i &&
+  // The lookup port is ready without looking at its valid
+  assign ptr_req_ready_o = active_i && !writer_req && !mark_read && !mark_write &&
       (!table_req_i || prefer_lookup_q);
+  assign lookup_gnt = ptr_req_ready_o && ptr_req_valid_i;
   assign ram_req = writer_req || mark_read || mark_write || walker_gnt || lookup_gnt;
 
   always_comb begin
@@ -218,7 +220,6 @@ module ev_rdma_ptab #(
 
   assign table_gnt_o = walker_gnt;
   assign table_data_o = ram_rdata;
-  assign ptr_req_ready_o = lookup_gnt;
   assign ptr_rsp_valid_o = lookup_pending_q;
   always_comb begin
     ptr_rsp_o = '0;

@@ -1,8 +1,10 @@
 // Read return path of ev_rdma.
-// Beats wait in a two-entry FIFO, then the lookup stage reads the context and
-// beat counter of their ID and sends them on by destination: descriptor response,
-// pointer writer or realigner. Beats of a cancelled or failed command, and beats
-// with an error response, are dropped here. The last beat of a burst frees its ID.
+// Beats wait in a two-entry FIFO. The FIFO head's ID goes to ev_rdma_issue, which
+// returns the context a cycle later, when the beat sits in the lookup register. The
+// lookup stage sends each beat on by destination: descriptor response, pointer writer
+// or realigner. Beats of a cancelled or failed command, and beats with an error
+// response, are dropped here. The last beat of a burst frees its ID. Every output
+// comes from a register, so no path runs from an input of this unit to an output.
 module ev_rdma_ret #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
     parameter type slot_t = logic,
@@ -23,7 +25,6 @@ module ev_rdma_ret #(
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic active_i,
 
     // R channel
     input  logic           r_valid_i,
@@ -68,18 +69,27 @@ module ev_rdma_ret #(
     output logic [ RowWidth-1:0] err_row_o,
     output logic                 err_pointers_o,
 
-    output logic busy_o
+    output logic busy_o,
+
+    // Only checked: no load beat may be here at a job start
+    input logic job_start_i
 );
   import ev_rdma_pkg::*;
 
   localparam int unsigned BeatCountWidth = $clog2(ev_pkg::AxiPageBytes / ev_pkg::AxiBeatBytes);
 
+  logic active_q;
   logic fifo_in_ready;
   logic head_valid;
   ev_pkg::axi_r_t head;
-  logic pop;
+  logic take;
 
+  logic look_valid_q;
+  logic look_fresh_q;
+  ev_pkg::axi_r_t look_q;
+  ctx_t look_ctx_q;
   logic [BeatCountWidth-1:0] count_q[NumIds];
+  logic [BeatIdxWidth-1:0] beat;
   ctx_t ctx;
   logic beat_error;
   logic dead;
@@ -87,6 +97,7 @@ module ev_rdma_ret #(
   logic to_ptr;
   logic to_data;
   logic go;
+  logic pop;
 
   logic desc_rsp_valid_q;
   desc_fetch_rsp_t desc_rsp_q;
@@ -95,7 +106,23 @@ module ev_rdma_ret #(
   logic data_valid_q;
   data_beat_t data_q;
 
-  assign r_ready_o = active_i && fifo_in_ready;
+  logic free_valid_q;
+  logic [IdWidth-1:0] free_id_q;
+  logic dec_valid_q;
+  logic err_valid_q;
+  logic [SlotWidth-1:0] event_slot_q;
+  logic [RowWidth-1:0] err_row_q;
+  logic err_pointers_q;
+  logic desc_returned_q;
+  logic desc_done_q;
+
+  // Reset release, as in ev_rdma
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) active_q <= 1'b0;
+    else active_q <= 1'b1;
+  end
+
+  assign r_ready_o = active_q && fifo_in_ready;
 
   ev_fifo #(
       .Depth (RetDepth),
@@ -103,18 +130,40 @@ module ev_rdma_ret #(
   ) u_r_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (r_valid_i && active_i),
+      .in_valid_i (r_valid_i && active_q),
       .in_ready_o (fifo_in_ready),
       .in_data_i  (r_i),
       .out_valid_o(head_valid),
-      .out_ready_i(pop),
+      .out_ready_i(take),
       .out_data_o (head)
   );
 
-  // Lookup
+  // Context read: issued for the FIFO head, used in the next cycle
   assign ctx_rd_id_o = head.id;
-  assign ctx = ctx_rd_i;
-  assign beat_error = head.resp[1];
+  assign take = head_valid && (!look_valid_q || pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_valid_q <= 1'b0;
+      look_fresh_q <= 1'b0;
+      look_q <= '0;
+      look_ctx_q <= '0;
+    end else begin
+      look_fresh_q <= take;
+      if (look_fresh_q) look_ctx_q <= ctx_rd_i;
+      if (take) begin
+        look_valid_q <= 1'b1;
+        look_q <= head;
+      end else if (pop) begin
+        look_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Lookup
+  assign ctx = look_fresh_q ? ctx_rd_i : look_ctx_q;
+  assign beat = ctx.first_beat + BeatIdxWidth'(count_q[look_q.id]);
+  assign beat_error = look_q.resp[1];
   assign dead = slots_i[ctx.slot].dead || beat_error;
   assign to_desc = (ctx.dest == DestDesc);
   assign to_ptr = (ctx.dest == DestPtr) && !dead;
@@ -126,26 +175,49 @@ module ev_rdma_ret #(
     else if (to_ptr) go = !ptr_valid_q || ptr_ready_i;
     else if (to_data) go = !data_valid_q || data_ready_i;
   end
-  assign pop = head_valid && go;
-
-  assign free_valid_o = pop && head.last;
-  assign free_id_o = head.id;
-
-  assign dec_valid_o = pop && head.last && !to_desc && dead;
-  assign dec_slot_o = ctx.slot;
-
-  assign err_valid_o = pop && beat_error && !to_desc;
-  assign err_slot_o = ctx.slot;
-  assign err_row_o = ctx.row;
-  assign err_pointers_o = (ctx.dest == DestPtr);
+  assign pop = look_valid_q && go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned id = 0; id < NumIds; id++) count_q[id] <= '0;
     end else if (pop) begin
-      count_q[head.id] <= head.last ? '0 : count_q[head.id] + BeatCountWidth'(1);
+      count_q[look_q.id] <= look_q.last ? '0 : count_q[look_q.id] + BeatCountWidth'(1);
     end
   end
+
+  // ID release, burst end and error, a cycle after the lookup
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q <= 1'b0;
+      free_id_q <= '0;
+      dec_valid_q <= 1'b0;
+      err_valid_q <= 1'b0;
+      event_slot_q <= '0;
+      err_row_q <= '0;
+      err_pointers_q <= 1'b0;
+      desc_returned_q <= 1'b0;
+      desc_done_q <= 1'b0;
+    end else begin
+      free_valid_q <= pop && look_q.last;
+      free_id_q <= look_q.id;
+      dec_valid_q <= pop && look_q.last && !to_desc && dead;
+      err_valid_q <= pop && beat_error && !to_desc;
+      event_slot_q <= ctx.slot;
+      err_row_q <= ctx.row;
+      err_pointers_q <= (ctx.dest == DestPtr);
+      desc_returned_q <= pop && to_desc;
+      desc_done_q <= desc_rsp_valid_q && desc_rsp_ready_i;
+    end
+  end
+
+  assign free_valid_o = free_valid_q;
+  assign free_id_o = free_id_q;
+  assign dec_valid_o = dec_valid_q;
+  assign dec_slot_o = event_slot_q;
+  assign err_valid_o = err_valid_q;
+  assign err_slot_o = event_slot_q;
+  assign err_row_o = err_row_q;
+  assign err_pointers_o = err_pointers_q;
 
   // Descriptor response register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -156,7 +228,7 @@ module ev_rdma_ret #(
       desc_rsp_valid_q <= 1'b1;
       desc_rsp_q.queue <= desc_info_i.queue;
       desc_rsp_q.ring_index <= desc_info_i.ring_index;
-      desc_rsp_q.desc <= head.data;
+      desc_rsp_q.desc <= look_q.data;
       desc_rsp_q.error <= beat_error;
     end else if (desc_rsp_ready_i) begin
       desc_rsp_valid_q <= 1'b0;
@@ -165,8 +237,8 @@ module ev_rdma_ret #(
 
   assign desc_rsp_valid_o = desc_rsp_valid_q;
   assign desc_rsp_o = desc_rsp_q;
-  assign desc_returned_o = pop && to_desc;
-  assign desc_done_o = desc_rsp_valid_q && desc_rsp_ready_i;
+  assign desc_returned_o = desc_returned_q;
+  assign desc_done_o = desc_done_q;
 
   // Pointer and data registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -178,22 +250,22 @@ module ev_rdma_ret #(
     end else begin
       if (pop && to_ptr) begin
         ptr_valid_q  <= 1'b1;
-        ptr_q.data   <= head.data;
-        ptr_q.beat   <= ctx.first_beat + BeatIdxWidth'(count_q[head.id]);
+        ptr_q.data   <= look_q.data;
+        ptr_q.beat   <= beat;
         ptr_q.offset <= PtrOffsetWidth'(ctx.offset);
         ptr_q.slot   <= ctx.slot;
-        ptr_q.last   <= head.last;
+        ptr_q.last   <= look_q.last;
       end else if (ptr_ready_i) begin
         ptr_valid_q <= 1'b0;
       end
       if (pop && to_data) begin
         data_valid_q <= 1'b1;
-        data_q.data <= head.data;
-        data_q.beat <= ctx.first_beat + BeatIdxWidth'(count_q[head.id]);
+        data_q.data <= look_q.data;
+        data_q.beat <= beat;
         data_q.offset <= ctx.offset;
         data_q.row <= ctx.row;
         data_q.slot <= ctx.slot;
-        data_q.last <= head.last;
+        data_q.last <= look_q.last;
       end else if (data_ready_i) begin
         data_valid_q <= 1'b0;
       end
@@ -205,7 +277,9 @@ module ev_rdma_ret #(
   assign data_valid_o = data_valid_q;
   assign data_o = data_q;
 
-  assign busy_o = head_valid || ptr_valid_q || data_valid_q;
+  // The events of the last lookup count as busy until they have been sent
+  assign busy_o = head_valid || look_valid_q || ptr_valid_q || data_valid_q || free_valid_q ||
+      dec_valid_q || err_valid_q || desc_returned_q;
 
   // Assertions
   a_desc_rsp_stable :
@@ -234,11 +308,22 @@ module ev_rdma_ret #(
   else $error("ev_rdma_ret: R FIFO overflow");
 
   a_desc_single_beat :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop && to_desc |-> head.last)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop && to_desc |-> look_q.last)
   else $error("ev_rdma_ret: descriptor read returned more than one beat");
 
   a_beat_count_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop && !head.last |-> count_q[head.id] != '1)
+      pop && !look_q.last |-> count_q[look_q.id] != '1)
   else $error("ev_rdma_ret: burst longer than a 4 KiB page");
+
+  // A descriptor fetch belongs to no job and can return in the cycle of a job start
+  a_start_without_loads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_start_i |-> !(look_valid_q && !to_desc) && !ptr_valid_q && !data_valid_q &&
+      !dec_valid_q && !err_valid_q)
+  else $error("ev_rdma_ret: job started with a load beat in the return path");
+
+  a_ctx_for_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |=> look_valid_q && look_fresh_q)
+  else $error("ev_rdma_ret: beat in the lookup register without its context");
 endmodule

@@ -1,5 +1,9 @@
 // Scratchpad write port of ev_rdma: round-robin between realigned data and zero
-// fill, and the output register that holds a write until ev_spad takes it.
+// fill into a two-entry queue whose head is offered to ev_spad.
+// The queue takes on its fill level alone, so its ready depends on neither the
+// scratchpad's ready nor a stop. A write whose command has turned dead is dropped
+// at the head instead, unless it was already offered. After a stop the command
+// slots are dead from the next cycle on, so no new write is offered after it.
 module ev_rdma_wrmux #(
     parameter type wr_item_t = logic,
     parameter type spad_wr_t = logic,
@@ -8,8 +12,8 @@ module ev_rdma_wrmux #(
     input logic clk_i,
     input logic rst_ni,
 
-    // Nothing new is loaded in the cycle of a stop
-    input logic stop_i,
+    // Cancelled or failed command slots
+    input logic [ev_rdma_pkg::CmdSlots-1:0] dead_i,
 
     input  logic     data_valid_i,
     output logic     data_ready_o,
@@ -33,48 +37,61 @@ module ev_rdma_wrmux #(
 
     output logic busy_o
 );
-  logic out_valid_q;
-  wr_item_t out_q;
-  logic zero_first_q;
   logic free;
   logic take_data;
   logic take_zero;
+  logic zero_first_q;
+  logic head_valid;
+  wr_item_t head;
+  logic offered_q;
+  logic drop;
   logic handshake;
 
-  assign free = (!out_valid_q || spad_wr_ready_i) && !stop_i;
+  // Arbitration. The data side is ready unless zero fill has its turn, which
+  // gives the same choice as looking at its valid.
+  assign data_ready_o = free && !(zero_valid_i && zero_first_q);
+  assign take_data = data_ready_o && data_valid_i;
   assign take_zero = free && zero_valid_i && (zero_first_q || !data_valid_i);
-  assign take_data = free && data_valid_i && !take_zero;
-  assign data_ready_o = take_data;
   assign zero_ready_o = take_zero;
-  assign handshake = out_valid_q && spad_wr_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_q <= '0;
-      zero_first_q <= 1'b0;
-    end else begin
-      if (take_data || take_zero) begin
-        out_valid_q <= 1'b1;
-        out_q <= take_zero ? zero_i : data_i;
-      end else if (handshake) begin
-        out_valid_q <= 1'b0;
-      end
-      if (zero_valid_i && data_valid_i && free) zero_first_q <= !zero_first_q;
-    end
+    if (!rst_ni) zero_first_q <= 1'b0;
+    else if (zero_valid_i && data_valid_i && free) zero_first_q <= !zero_first_q;
   end
 
-  assign spad_wr_valid_o = out_valid_q;
-  assign spad_wr_o = out_q.wr;
+  ev_fifo #(
+      .Depth (2),
+      .data_t(wr_item_t)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (take_data || take_zero),
+      .in_ready_o (free),
+      .in_data_i  (take_zero ? zero_i : data_i),
+      .out_valid_o(head_valid),
+      .out_ready_i(handshake || drop),
+      .out_data_o (head)
+  );
+
+  // Head: offered until taken, or dropped before it is offered
+  assign spad_wr_valid_o = head_valid && (offered_q || !dead_i[head.slot]);
+  assign spad_wr_o = head.wr;
+  assign handshake = spad_wr_valid_o && spad_wr_ready_i;
+  assign drop = head_valid && !offered_q && dead_i[head.slot];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) offered_q <= 1'b0;
+    else offered_q <= spad_wr_valid_o && !spad_wr_ready_i;
+  end
 
   assign inc_valid_o = take_zero;
   assign inc_slot_o = zero_i.slot;
-  assign dec_valid_o = handshake && out_q.dec;
-  assign dec_slot_o = out_q.slot;
-  assign nonzero_valid_o = handshake && out_q.nonzero;
-  assign nonzero_slot_o = out_q.slot;
+  assign dec_valid_o = (handshake || drop) && head.dec;
+  assign dec_slot_o = head.slot;
+  assign nonzero_valid_o = handshake && head.nonzero;
+  assign nonzero_slot_o = head.slot;
 
-  assign busy_o = out_valid_q;
+  assign busy_o = head_valid;
 
   // Assertions
   a_spad_wr_stable :
@@ -83,10 +100,6 @@ module ev_rdma_wrmux #(
       spad_wr_o
   ))
   else $error("ev_rdma_wrmux: scratchpad write changed before it was accepted");
-
-  a_no_load_at_stop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_i |-> !take_data && !take_zero)
-  else $error("ev_rdma_wrmux: write loaded in the cycle of a stop");
 
   a_nonempty_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

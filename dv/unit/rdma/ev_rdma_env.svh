@@ -102,6 +102,7 @@ class ev_rdma_load;
   bit expect_error;
   int unsigned expect_error_index;
   bit cancelled;
+  longint unsigned cancel_cycle;
   longint unsigned accepted_cycle;
 endclass
 
@@ -224,7 +225,10 @@ class ev_rdma_env;
     drive_edge();
     vif.job_stop = 1;
     spad.arm_stop(ctrl.cycle);
-    foreach (pending[i]) pending[i].cancelled = 1;
+    foreach (pending[i]) begin
+      pending[i].cancelled = 1;
+      pending[i].cancel_cycle = ctrl.cycle;
+    end
     drive_edge();
     vif.job_stop = 0;
   endtask
@@ -442,7 +446,11 @@ class ev_rdma_env;
       if (!vif.rst_ni) continue;
       if (vif.load_done_valid && vif.idle) ev_tb_log::error(name, "load_done while idle");
       if (!vif.load_done_valid) continue;
-      while (pending.size() != 0 && pending[0].cancelled) void'(pending.pop_front());
+      // A command that ends in the cycle of the stop still reports
+      while (pending.size() != 0 && pending[0].cancelled) begin
+        if (pending[0].cancel_cycle == ctrl.cycle) break;
+        void'(pending.pop_front());
+      end
       if (pending.size() == 0) begin
         ev_tb_log::error(name, $sformatf(
                          "load_done tag %0d with no command pending", vif.load_done.tag));
