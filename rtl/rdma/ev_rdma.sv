@@ -426,8 +426,7 @@ module ev_rdma #(
       .err_slot_o      (err_slot),
       .err_row_o       (err_row),
       .err_pointers_o  (err_pointers),
-      .busy_o          (ret_busy),
-      .job_start_i     (job_start_i)
+      .busy_o          (ret_busy)
   );
 
   ev_rdma_align #(
@@ -687,10 +686,13 @@ module ev_rdma #(
       valid_q[head] |-> count_q[head] <= CountWidth'(Cfg.max_reads + 4))
   else $error("ev_rdma: slot count out of range");
 
-  // ev_rdma_ret checks its own stages, where a descriptor beat may be at a job start
+  // A descriptor fetch belongs to no job and can return in the cycle of a job start, so
+  // the one ID it holds until its beat has passed the lookup stage is allowed
   a_start_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_start_i |-> (valid_q == '0) && !ptr_valid && !data_valid && !align_busy && !wrmux_busy)
+      job_start_i |-> (valid_q == '0) && ($countones(
+      ids_busy
+  ) <= 32'(desc_outstanding)) && !ptr_valid && !data_valid && !align_busy && !wrmux_busy)
   else $error("ev_rdma: job started with loads in progress");
 
   a_no_write_after_stop :

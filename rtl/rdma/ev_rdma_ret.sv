@@ -69,10 +69,7 @@ module ev_rdma_ret #(
     output logic [ RowWidth-1:0] err_row_o,
     output logic                 err_pointers_o,
 
-    output logic busy_o,
-
-    // Only checked: no load beat may be here at a job start
-    input logic job_start_i
+    output logic busy_o
 );
   import ev_rdma_pkg::*;
 
@@ -315,13 +312,6 @@ module ev_rdma_ret #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pop && !look_q.last |-> count_q[look_q.id] != '1)
   else $error("ev_rdma_ret: burst longer than a 4 KiB page");
-
-  // A descriptor fetch belongs to no job and can return in the cycle of a job start
-  a_start_without_loads :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_start_i |-> !(look_valid_q && !to_desc) && !ptr_valid_q && !data_valid_q &&
-      !dec_valid_q && !err_valid_q)
-  else $error("ev_rdma_ret: job started with a load beat in the return path");
 
   a_ctx_for_lookup :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |=> look_valid_q && look_fresh_q)
