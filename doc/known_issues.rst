@@ -36,7 +36,7 @@ Features not built
      - A path that enters a unit's part at one cut port and leaves it at another
        through logic, without a flop, has no share of the cycle under the cut budgets
        and fails setup at both corners. ``make synth-part-PART`` on ``b0e5b16`` (slow
-       corner, ideal clock, no wires) finds them in eight parts: ``csr``
+       corner, ideal clock, no wires) found them in eight parts: ``csr``
        ``axil_req_i`` to ``axil_pending_o`` (-435 ps), ``seq`` ``bad_count_i`` to
        ``kes_pass_ready_o`` (-799 ps) and ``kes_pass_i`` to ``pass_o`` (-414 ps),
        ``rdma`` ``m_axi_rsp_i`` to ``desc_req_ready_o`` (-421 ps) and ``job_stop_i`` to
@@ -46,7 +46,14 @@ Features not built
        ``aw_event_valid_o`` (-775 ps) and ``ctx_rd_id_i`` to ``ctx_rd_o``
        (-682 ps), and ``kes`` ``stop_i`` to ``u_lambda.start_i`` (-237 ps). Each needs
        a flop on one side of the cut in the RTL or a cut elsewhere, so these parts
-       cannot pass layout as they are. The paths found under the earlier 50 % budget in
+       cannot pass layout as they are. The paths of ``rdma``, ``rdma_ret`` and
+       ``rdma_align`` are now registered (see the ev_rdma specification, Paths through
+       the cut). On ``4cbd0f7`` ``make synth-part-rdma`` gives +100.0 ps, worst on
+       the descriptor-response wires that pass through the part, and
+       ``synth-part-rdma_ret`` +535.4 ps. ``synth-part-rdma_align`` gives +579.6 ps on
+       ``572bf56``, whose ev_rdma_align is the same. These are the worst slacks over
+       every path at the slow corner, so the three parts have no failing path after
+       synthesis. They have not been placed or routed. The paths found under the earlier 50 % budget in
        ``fix``, ``loc_forney`` and ``wdma`` are registered, and ``fix`` and
        ``loc_forney`` have no failing path (+636 ps and +637 ps). Wires that pass
        straight through a part (the Forney, scale, buffer-port and bad-row wires of

@@ -26,15 +26,16 @@ Structure
      - Splits each row plan into bursts at 4 KiB boundaries, and emits the
        zero-fill beats of padding rows and shard tails.
    * - ``ev_rdma_issue``
-     - AR register and the descriptor fetch. ID allocation and the ID context table
-       are the shared ``ev_id_ctx``, which ev_wdma uses as well.
+     - Two-entry AR queue and the descriptor fetch. ID allocation and the ID context
+       table are the shared ``ev_id_ctx``, which ev_wdma uses as well. The context of
+       a returning beat's ID is read into a register here.
    * - ``ev_rdma_ret``
-     - R input FIFO, context lookup and beat counting per ID, routing to the
+     - R input FIFO, lookup register, beat counting per ID, routing to the
        descriptor response, the pointer writer or the realigner, and discard.
    * - ``ev_rdma_align``
-     - Realigner and the emitter of scratchpad writes.
+     - Skid register, realigner and the emitter of scratchpad writes.
    * - ``ev_rdma_wrmux``
-     - Arbiter and output register of the scratchpad write port.
+     - Arbiter and two-entry queue of the scratchpad write port.
    * - ``ev_rdma_ptab``
      - Pointer table (``ev_ram_1p``), its port arbiter, the pointer writer, the
        marks of located rows and the bad-set bitmaps.
@@ -55,8 +56,8 @@ boundary into bursts of whole aligned 64-byte beats.
 
 Each burst takes a free ID. Its context (command slot, destination, row, the index
 of its first beat within the row, and the row's byte offset) is written when the AR
-is loaded into the output register, and the ID stays busy until its last beat has
-returned. Beats of one ID come back in order, so a beat counter per ID gives the
+enters the AR queue, and the ID stays busy until its last beat has been through the
+lookup stage. Beats of one ID come back in order, so a beat counter per ID gives the
 position of every beat inside its row.
 
 Realignment needs no per-ID data storage. A shard address is 2-byte aligned, so the
@@ -113,8 +114,8 @@ LoadDelta reads the DELTA new data. It addresses like LoadRows with
 ``delta_addr`` as the shard address of every row, and ev_seq sends it with one row.
 
 A descriptor fetch is one aligned 64-byte beat. Only one is outstanding, and
-``desc_req_ready_o`` stays low until ev_csr has taken the response. A fetch does not
-belong to a job, so it is never discarded.
+``desc_req_ready_o`` stays low until the cycle after ev_csr has taken the
+response. A fetch does not belong to a job, so it is never discarded.
 
 Pointer lookups from ev_wdma share the table port with the walker by round-robin.
 The pointer writer and a mark have priority. The writer only runs during a
@@ -129,8 +130,17 @@ walker and splitter drop their work at once. No scratchpad write is presented af
 the cycle of the stop, and every beat that returns for a cancelled command is
 accepted and discarded. A cancelled command stays in its slot until its last burst
 has returned, so its slot number in the ID contexts stays meaningful, and it then
-leaves without a ``load_done``. This holds also for a command that would have ended
-in the cycle of the stop. Commands accepted after the stop run normally.
+leaves without a ``load_done``. A command that ends in the cycle of the stop is not
+cancelled and gives its ``load_done`` in that cycle, because ``load_done`` is made
+from the slot registers alone (see Paths through the cut below). ev_seq is then
+in its drain state, and it could already get a ``load_done`` in the cycles between
+its decision to stop and the stop pulse. Commands accepted after the stop run
+normally.
+
+The scratchpad write queue may still hold, or take in the cycle of the stop, writes
+of the cancelled commands. A write whose slot is cancelled or failed is dropped at
+the head of the queue unless it is already offered to ev_spad, and an offered write
+stays until ev_spad takes it.
 
 A read response of SLVERR or DECERR on any beat of a load fails the job. The
 failing command and every later command of the job end with ``error`` = 1 and the
@@ -170,7 +180,7 @@ Issue side, for one row of a LoadRows command:
    * - 7
      - The splitter loads the plan.
    * - 8
-     - First burst computed, AR register loaded with its ID and context.
+     - First burst computed, loaded into the AR queue with its ID and context.
    * - 9
      - ``ARVALID``.
 
@@ -190,13 +200,18 @@ Return side, for one beat:
    * - 0
      - R handshake into the two-entry R FIFO. ``RREADY`` is high while it has room.
    * - 1
-     - Lookup: context and beat counter of the ID, beat index in the row, error
-       check, routing, discard. The last beat frees the ID.
+     - The FIFO head's ID goes to ev_rdma_issue, which reads its context into a
+       register. The beat moves into the lookup register.
    * - 2
-     - Realigner: rotation by the row offset and the symbol enables of both parts.
+     - Lookup: context and beat counter of the ID, beat index in the row, error
+       check, routing, discard.
    * - 3
-     - Emitter: the first non-empty part goes into the scratchpad write register.
+     - Realigner: rotation by the row offset and the symbol enables of both parts.
+       The ID of a last beat, its burst end and any read error reach ev_rdma_issue
+       and the slot counts in this cycle, from registers.
    * - 4
+     - Emitter: the first non-empty part goes into the scratchpad write queue.
+   * - 5
      - ``spad_wr_valid_o``. The second part of an unaligned beat follows one cycle
        later.
 
@@ -204,8 +219,8 @@ An aligned beat makes one write and an unaligned beat two, so data lands at one
 beat per cycle aligned and one beat every two cycles unaligned. ``load_done``
 comes one cycle after the handshake of the command's last write.
 
-These rates were measured by the unit tests with a memory latency of 300 to 400
-cycles and no backpressure:
+These rates were measured by the unit test ``make rdma-unit-m16-rate`` with a memory
+latency of 300 to 400 cycles and no backpressure:
 
 .. list-table::
    :header-rows: 1
@@ -215,11 +230,62 @@ cycles and no backpressure:
      - Measured
      - Needed
    * - 4,096 unaligned single-beat rows (RECOVER tile)
-     - 0.176 rows per cycle, 64 reads in flight
+     - 0.175 rows per cycle, 64 reads in flight
      - 64 in flight
    * - ENCODE (1024, 960) chunks of 64 rows x 2 KiB, one at a time
      - 0.49 beats per cycle
      - 0.17 beats per cycle
+
+Paths through the cut
+~~~~~~~~~~~~~~~~~~~~~
+
+The layout build lays out ev_rdma_ret and ev_rdma_align as parts of their own, nested
+in the part of ev_rdma (see the implementation notes, Budgets at a cut). No path may
+run from an input of one of these parts to an output of it, nor from an input of the
+ev_rdma part to one of its outputs, without a flop. The RTL keeps to this as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Where
+     - How
+   * - AR side
+     - ``ARREADY`` only pops the two-entry AR queue. The queue takes a burst or a
+       descriptor fetch on its own fill level, so ``desc_req_ready_o`` does not
+       depend on ``ARREADY``.
+   * - ID context read
+     - ev_rdma_ret sends the ID of its FIFO head and gets the context from a
+       register one cycle later, when the beat is in its lookup register. It keeps
+       a copy of the context while the beat waits there.
+   * - ev_rdma_ret outputs
+     - Every output is a register. The ID release, the burst end, the read error, the
+       descriptor return and the descriptor response's handshake (``desc_done``)
+       leave one cycle after the event, and ``busy_o`` covers them until then.
+   * - ev_rdma_align
+     - Its ready is the empty flag of a one-beat skid register. It takes the slot
+       fields of a beat when the beat enters the emitter, and the slot's dead flag
+       one cycle late. A write of a slot that has just turned dead can therefore
+       reach the write queue, where it is dropped.
+   * - Scratchpad write queue
+     - The data side's ready is the queue's room and the round-robin turn, not the
+       scratchpad's ready, a stop, or the data side's own valid.
+   * - ``load_done_valid_o``
+     - Retirement of the head slot and its cancelled flag, both registers. It does
+       not look at ``job_stop_i``.
+   * - ``ptr_req_ready_o``
+     - High whenever the table port is free for a lookup, whether or not one is
+       requested.
+   * - ``idle_o``
+     - Takes the busy flags of ev_rdma_ret and ev_rdma_align through a register.
+       Either can only turn busy while an ID is busy or the stage before it is
+       busy, so ``idle_o`` never rises early.
+
+Each read return takes one cycle more for the lookup register, and a descriptor
+fetch one more for its registered return and handshake. The ENCODE rate stays at
+4.911 data symbols per cycle (``make tb-test-encode_perf``), because reads are
+far ahead of the transform there. Small jobs with near memory wait on every return
+and run at 4.34 jobs per 1,000 cycles on one queue (``make tb-test-host_small_jobs``).
 
 Storage
 -------
@@ -236,7 +302,8 @@ Storage
      - ``ev_ram_1p``, one entry per list index
    * - ID contexts
      - 64 x 35 bits
-     - flops, written at AR load, read at the lookup stage
+     - flops, written when an AR enters the queue, read into a register for the
+       lookup stage
    * - Beat counters
      - 64 x 6 bits
      - flops
@@ -250,8 +317,20 @@ Storage
    * - Plan FIFO
      - 4 x 81 bits
      - ``ev_fifo``
+   * - AR queue
+     - 2 x 99 bits
+     - ``ev_fifo``
    * - R FIFO
      - 2 x 521 bits
+     - ``ev_fifo``
+   * - Lookup register
+     - 521 + 35 bits
+     - flops, the beat and a copy of its context
+   * - Realigner skid register
+     - 546 bits
+     - flops
+   * - Scratchpad write queue
+     - 2 x 582 bits
      - ``ev_fifo``
 
 Ports
@@ -327,12 +406,13 @@ Each module ends with its concurrent assertions. Together they check that:
   more than 64 beats, and at most ``max_reads`` IDs are busy;
 * the R FIFO, the plan FIFO and the pointer-table port never overflow, and only
   one user drives the table port in a cycle;
-* no scratchpad write is presented in the cycle after ``job_stop_i``, and no write
-  is loaded in the cycle of the stop;
+* no scratchpad write is presented after the cycle of ``job_stop_i`` unless it was
+  already presented in that cycle;
 * a slot count stays in range, ``load_done`` never fires while ``idle_o`` is high,
-  and a job never starts with loads in progress. A descriptor beat in the R FIFO
-  is not a load here, because a fetch belongs to no job and can return in the
-  cycle of a job start;
+  and a job never starts with loads in progress or with a busy ID other than that
+  of a descriptor fetch, which belongs to no job and can return in the cycle of a
+  job start;
+* a beat in the lookup register has its context in its first cycle there;
 * a row base address is even, a pointer-list address is 8-byte aligned and a
   descriptor address is 64-byte aligned;
 * the build configuration is legal (``ev_pkg::cfg_legal``).
