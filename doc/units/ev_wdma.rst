@@ -18,9 +18,8 @@ Structure
      - Contents
    * - ``ev_wdma``
      - Unit top. Job context, the four command slots with their in-order
-       ``write_done``, the completion record register, the burst FIFO in front of the
-       issue stage, B collection, the completion response, ``data_written_o`` and
-       ``idle_o``.
+       ``write_done``, the completion record register, B collection, the completion
+       response, ``data_written_o`` and ``idle_o``.
    * - ``ev_wdma_front``
      - Command front end: the head command, intake of ev_xform beats and status
        beats through the skid register, the two pointer lookup stages, and the output
@@ -34,8 +33,9 @@ Structure
      - Skid register, destination address and byte enables of each row beat, then the
        rotation, the strobes and the burst shape.
    * - ``ev_wdma_issue``
-     - AW register, the W FIFO, and ID allocation with the ID context table in the
-       shared ``ev_id_ctx``.
+     - Burst FIFO, AW register, the W FIFO, and ID allocation with the ID context
+       table in the shared ``ev_id_ctx``. The events it reports to the slots and the
+       context it reads for a B leave through registers.
    * - ``ev_wdma_pkg``
      - Slot count, FIFO depths, item kinds, AW attributes.
 
@@ -121,10 +121,20 @@ its first line, and the other lines follow as the beats come. A burst is started
 when its AW is loaded, and from then on all of its beats are sent. IDs and their
 contexts are kept by ``ev_id_ctx``, which ev_rdma uses as well.
 
-B responses are taken at once and in any order. A B frees its ID and counts down
-its command. A command is done when its last row beat has been through the issue
-stage and none of its bursts is outstanding, and ``write_done`` leaves in command
-order with the first error of the command.
+B responses are taken at once and in any order. A B frees its ID in its own cycle.
+The issue stage reads the ID's context in that cycle and registers it, so the B counts
+down its command one cycle later. The issue stage also reports a loaded AW and the
+last row beat of a command through registers, so the command's count and its walk
+flag see both one cycle after the load. A command is done when its last row beat has
+been through the issue stage and none of its bursts is outstanding, and
+``write_done`` leaves in command order with the first error of the command, two
+cycles after the last B (or after the last row beat leaves the burst FIFO, if that
+comes later).
+
+The completion record does not wait for the context. While the record's burst is out
+the issue stage keeps its ID in a register, and a B with that ID moves the record on
+in its own cycle, so the completion response still follows the record's B by one
+cycle. An assertion checks that the record ID and the context agree on every B.
 
 Stop and errors
 ---------------
@@ -161,7 +171,11 @@ queued or executing, no completion record is held or outstanding, no ID is busy,
 burst and W FIFOs are empty and no scratchpad read is out. It is an AND of state
 registers and no ``write_done`` follows its rise. The busy flag of ``ev_wdma_addr``
 enters it through a register that is also set by an item handshake into that module,
-so ``idle_o`` rises one cycle after the address stages empty.
+and the busy flag of ``ev_wdma_issue`` through one that is also set by a burst offered
+to it, so ``idle_o`` rises one cycle after the address and issue stages empty. A
+cancelled command leaves its slot only when the front end, the address stages and
+the issue stage hold nothing of it, and the issue stage's part of that test (a burst
+in its FIFO or a burst still open) goes through a register in the same way.
 
 Pipeline
 --------
@@ -212,10 +226,10 @@ is held waits there and goes into the first stage in the next cycle in which it 
 free. In a stream the first stage is still loaded in every free cycle, so a group
 still passes at one beat per cycle.
 
-The layout cuts a part at the ports of ``ev_wdma`` and another at those of
-``ev_wdma_addr``, and each side of a cut has 45 % of the cycle. A path that enters a
-part and leaves it again with no flop has no share at all, so every output of both
-modules comes from registers or passes through one first:
+The layout cuts a part at the ports of ``ev_wdma`` and others at those of
+``ev_wdma_addr`` and ``ev_wdma_issue``, and each side of a cut has 45 % of the cycle.
+A path that enters a part and leaves it again with no flop has no share at all, so
+every output of the three modules comes from registers or passes through one first:
 
 .. list-table::
    :header-rows: 1
@@ -233,17 +247,34 @@ modules comes from registers or passes through one first:
      - Skid register of ``ev_wdma_addr``, ``item_ready_o`` is its empty flag.
    * - Burst ready of the issue stage, from the burst and the AXI readys, to
        ``ev_wdma_addr``
-     - Burst FIFO of two entries, whose not-full flag is the burst ready.
+     - Burst FIFO of two entries, whose not-full flag is the burst ready. It sits in
+       ``ev_wdma_issue``, so the pop never leaves that part.
+   * - Burst and cancel flags through the issue logic to the slot counts, walk flags
+       and ``data_written_o``
+     - AW and item event registers in ``ev_wdma_issue``.
+   * - B ID through the ID context table to the slot counts and error flags
+     - Context read register in ``ev_wdma_issue``, with the B's valid and error
+       registered in ``ev_wdma``. The record's B is matched against the record ID
+       register instead.
+   * - B valid to the ID release
+     - None needed, the AND with the reset-release flag is done in ``ev_wdma_issue``
+       so that the B valid passes ``ev_wdma`` as a plain wire.
    * - Busy flag of ``ev_wdma_addr`` to ``idle_o`` and to the slot retire
      - Busy register in ``ev_wdma``.
+   * - Busy and burst flags of ``ev_wdma_issue`` to ``idle_o``, and to the slot retire
+       and ``write_done_valid_o``
+     - Two registers in ``ev_wdma``, also set by a burst offered to the issue stage.
    * - ``job_stop_i`` to ``write_done_valid_o`` and through the cancel check of the
        issue stage
      - Cancel flags of the slots. The stop no longer reaches the issue stage or
        ``write_done_valid_o`` directly.
 
-We checked the RTL for what is left with Yosys, cutting both parts as the layout does
-and following every output back to the inputs with flops as the only stops. Only the
-clock and reset that ``ev_wdma`` passes on to ``ev_wdma_addr`` remain.
+We checked the RTL for what is left with Yosys, cutting ``ev_wdma`` and
+``ev_wdma_addr`` as the layout does and following every output back to the inputs with
+flops as the only stops. Only the clock and reset that ``ev_wdma`` passes on to
+``ev_wdma_addr`` remained. That check was not repeated when ``ev_wdma_issue`` became a
+part of its own. For it and for ``ev_wdma`` we have the synthesis timing of the parts
+instead (see the implementation notes, Layout partition).
 
 Every FIFO and skid register lets an item through in each cycle, so none of them
 sets the rate. The pipeline is two cycles longer, though, and a beat with a lookup
@@ -310,6 +341,9 @@ Storage
    * - Burst FIFO in front of the issue stage
      - 2 x 732 bits
      - ``ev_fifo``
+   * - AW and item events, context of the last B, record ID
+     - 21 + 3 + 20 + 7 bits
+     - flops
    * - Completion record
      - 192 bits
      - flops
@@ -397,7 +431,8 @@ Each module ends with its concurrent assertions. Together they check that:
   and every internal valid/ready output hold valid and payload until the
   handshake, and the command and completion inputs are held the same way;
 * an AW never takes a busy ID, every B belongs to a busy ID, a completion B comes
-  only while a record is outstanding, and at most ``max_writes`` IDs are busy;
+  only while a record is outstanding, the record ID and the ID context agree on
+  every B, and at most ``max_writes`` IDs are busy;
 * the W FIFO and the tag FIFO never overflow, a skid register holds an item only
   behind a full stage, and the two strobes of a row beat never share a byte;
 * a pointer response and scratchpad read data arrive only when a request waits

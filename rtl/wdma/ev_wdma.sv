@@ -228,9 +228,6 @@ module ev_wdma #(
   burst_t addr_burst;
   logic addr_busy;
   logic addr_busy_q;
-  logic burst_valid;
-  logic burst_ready;
-  burst_t burst;
   logic aw_event_valid;
   // The event carries the whole context, of which only kind and slot count here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -239,8 +236,10 @@ module ev_wdma #(
   logic item_done_valid;
   logic [SlotWidth-1:0] item_done_slot;
   logic [Cfg.max_writes-1:0] ids_busy;
-  logic mid_burst;
+  logic issue_pending;
+  logic issue_pending_q;
   logic issue_busy;
+  logic issue_busy_q;
   logic aw_valid;
   ev_pkg::axi_ax_t aw;
   logic w_valid;
@@ -248,6 +247,11 @@ module ev_wdma #(
   ctx_t b_ctx;
   logic b_valid;
   logic b_error;
+  logic b_valid_q;
+  logic b_error_q;
+  logic record_out;
+  logic [ev_pkg::AxiIdWidth-1:0] record_id;
+  logic record_b;
 
   ev_wdma_front #(
       .Cfg             (Cfg),
@@ -359,27 +363,32 @@ module ev_wdma #(
       .busy_o       (addr_busy)
   );
 
-  // Bursts wait in a FIFO in front of the issue stage. Its ready is a register, and the
-  // issue stage's ready, which depends on the burst and on the AXI readys, stays behind it.
-  ev_fifo #(
-      .Depth (BurstDepth),
-      .data_t(burst_t)
-  ) u_burst_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (addr_burst_valid),
-      .in_ready_o (addr_burst_ready),
-      .in_data_i  (addr_burst),
-      .out_valid_o(burst_valid),
-      .out_ready_i(burst_ready),
-      .out_data_o (burst)
-  );
-
   // The address stages are busy from the cycle after an item enters them, seen a cycle
   // late through a register. The register is never low while they hold anything.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) addr_busy_q <= 1'b0;
     else addr_busy_q <= addr_busy || (item_valid && item_ready);
+  end
+
+  // The issue stage's flags are seen a cycle late as well, because the layout gives no
+  // share of the cycle to a path from its part through this one to our outputs. A burst
+  // offered to it sets them too, so they are never low while it holds anything. The ID
+  // that this cycle's B frees is left out, so that idle_o still rises in the cycle after
+  // the last B.
+  logic [Cfg.max_writes-1:0] ids_freed;
+  always_comb begin
+    ids_freed = '0;
+    if (b_valid) ids_freed[IdIndexWidth'(m_axi_rsp_i.b.id)] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_pending_q <= 1'b0;
+      issue_busy_q <= 1'b0;
+    end else begin
+      issue_pending_q <= issue_pending || addr_burst_valid;
+      issue_busy_q <= issue_busy || addr_burst_valid || ((ids_busy & ~ids_freed) != '0);
+    end
   end
 
   ev_wdma_issue #(
@@ -392,9 +401,9 @@ module ev_wdma #(
       .rst_ni           (rst_ni),
       .active_i         (active_q),
       .slots_i          (slots),
-      .burst_valid_i    (burst_valid),
-      .burst_ready_o    (burst_ready),
-      .burst_i          (burst),
+      .burst_valid_i    (addr_burst_valid),
+      .burst_ready_o    (addr_burst_ready),
+      .burst_i          (addr_burst),
       .aw_valid_o       (aw_valid),
       .aw_o             (aw),
       .aw_ready_i       (m_axi_rsp_i.aw_ready),
@@ -403,14 +412,16 @@ module ev_wdma #(
       .w_ready_i        (m_axi_rsp_i.w_ready),
       .ctx_rd_id_i      (m_axi_rsp_i.b.id),
       .ctx_rd_o         (b_ctx),
-      .free_valid_i     (b_valid),
+      .free_valid_i     (m_axi_rsp_i.b_valid),
       .free_id_i        (m_axi_rsp_i.b.id),
+      .record_out_o     (record_out),
+      .record_id_o      (record_id),
       .aw_event_valid_o (aw_event_valid),
       .aw_event_o       (aw_event),
       .item_done_valid_o(item_done_valid),
       .item_done_slot_o (item_done_slot),
       .ids_busy_o       (ids_busy),
-      .mid_burst_o      (mid_burst),
+      .pending_o        (issue_pending),
       .busy_o           (issue_busy)
   );
 
@@ -423,8 +434,21 @@ module ev_wdma #(
     m_axi_req_o.w_valid = w_valid;
     m_axi_req_o.b_ready = active_q;
   end
-  assign b_valid = m_axi_rsp_i.b_valid && active_q;
-  assign b_error = m_axi_rsp_i.b.resp[1];
+  assign b_valid  = m_axi_rsp_i.b_valid && active_q;
+  assign b_error  = m_axi_rsp_i.b.resp[1];
+  assign record_b = b_valid && record_out && (m_axi_rsp_i.b.id == record_id);
+
+  // A B is counted against its command in the next cycle, when the issue stage has
+  // read its context
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_error_q <= 1'b0;
+    end else begin
+      b_valid_q <= b_valid;
+      b_error_q <= b_error;
+    end
+  end
 
   // Completion response after the record's B
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -436,7 +460,7 @@ module ev_wdma #(
         RecordIdle: if (record_take) record_state_q <= RecordHeld;
         RecordHeld: if (record_send && item_ready) record_state_q <= RecordWait;
         RecordWait: begin
-          if (b_valid && b_ctx.kind == ItemRecord) begin
+          if (record_b) begin
             record_state_q <= RecordResponse;
             record_error_q <= b_error;
           end
@@ -478,11 +502,11 @@ module ev_wdma #(
   assign head = retire_ptr_q;
   assign write_ready_o = active_q && !valid_q[alloc_ptr_q];
   assign alloc = write_valid_i && write_ready_o;
-  assign pipeline_quiet = !front_busy && !addr_busy_q && !burst_valid && !mid_burst;
+  assign pipeline_quiet = !front_busy && !addr_busy_q && !issue_pending_q;
   // A slot leaves only after the front end has passed it
   assign retire = valid_q[head] && !queued_q[head] && (count_q[head] == '0) &&
       (walk_done_q[head] || (cancelled_q[head] && pipeline_quiet));
-  assign b_for_slot = b_valid && (b_ctx.kind != ItemRecord);
+  assign b_for_slot = b_valid_q && (b_ctx.kind != ItemRecord);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -520,7 +544,7 @@ module ev_wdma #(
           if (job_stop_i && valid_q[slot] && cmd_q[slot].kind != ev_pkg::WriteStatus) begin
             cancelled_q[slot] <= 1'b1;
           end
-          if (b_for_slot && b_ctx.slot == index && b_error && !error_q[slot]) begin
+          if (b_for_slot && b_ctx.slot == index && b_error_q && !error_q[slot]) begin
             error_q[slot] <= 1'b1;
             error_index_q[slot] <= b_ctx.list_index;
           end
@@ -541,8 +565,8 @@ module ev_wdma #(
   // write_done still leaves
   assign write_done_valid_o = retire && !cancelled_q[head];
 
-  assign idle_o = active_q && (valid_q == '0) && !front_busy && !addr_busy_q && !burst_valid &&
-      !issue_busy && (record_state_q != RecordHeld) && (record_state_q != RecordWait);
+  assign idle_o = active_q && (valid_q == '0) && !front_busy && !addr_busy_q && !issue_busy_q &&
+      (record_state_q != RecordHeld) && (record_state_q != RecordWait);
 
   // Assertions
   a_write_stable :
@@ -576,9 +600,15 @@ module ev_wdma #(
   else $error("ev_wdma: B response for an ID with no burst outstanding");
 
   a_record_b_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_valid && b_ctx.kind == ItemRecord |-> record_state_q == RecordWait)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_b |-> record_state_q == RecordWait)
   else $error("ev_wdma: completion B with no record outstanding");
+
+  a_record_b_context :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_valid_q |-> (b_ctx.kind == ItemRecord) == $past(
+      record_b
+  ))
+  else $error("ev_wdma: record ID and ID context disagree on a B");
 
   a_writes_within_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(ids_busy) <= Cfg.max_writes)
@@ -586,7 +616,10 @@ module ev_wdma #(
 
   a_no_cancelled_aw :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aw_event_valid && aw_event.kind == ItemShard |-> !cancelled_q[aw_event.slot])
+      aw_event_valid && aw_event.kind == ItemShard |->
+      ((CmdSlots'(1) << aw_event.slot) & $past(
+      cancelled_q
+  )) == '0)
   else $error("ev_wdma: burst of a cancelled command started");
 
   a_count_no_wrap :

@@ -1,9 +1,9 @@
-// AW issue of ev_wdma: the AW register, the ID context table (ev_id_ctx) and the
-// W FIFO. A burst is started when its AW is loaded, and its W beats enter the
-// FIFO from that cycle on and are always sent, even if the command is cancelled
-// meanwhile. A lone beat's burst has its FIFO room reserved when the AW loads. A
-// run's burst takes its AW with the first line and its other lines one by one as
-// they come; the line that opens a burst of a cancelled command is dropped with
+// AW issue of ev_wdma: the burst FIFO, the AW register, the ID context table
+// (ev_id_ctx) and the W FIFO. A burst is started when its AW is loaded, and its W
+// beats enter the FIFO from that cycle on and are always sent, even if the command is
+// cancelled meanwhile. A lone beat's burst has its FIFO room reserved when the AW
+// loads. A run's burst takes its AW with the first line and its other lines one by
+// one as they come; the line that opens a burst of a cancelled command is dropped with
 // every line that follows it up to the next burst.
 module ev_wdma_issue #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
@@ -33,20 +33,26 @@ module ev_wdma_issue #(
     output ev_pkg::axi_w_t  w_o,
     input  logic            w_ready_i,
 
-    // Context of a B response's ID, and the ID's release
+    // Context of a B response's ID, one cycle after the B, and the ID's release
     input  logic [IdWidth-1:0] ctx_rd_id_i,
     output ctx_t               ctx_rd_o,
     input  logic               free_valid_i,
     input  logic [IdWidth-1:0] free_id_i,
 
-    // A burst was started, and an item that ends its command has gone through
+    // ID of the completion record's burst while it is outstanding
+    output logic               record_out_o,
+    output logic [IdWidth-1:0] record_id_o,
+
+    // A burst was started, and an item that ends its command has gone through, both
+    // one cycle late
     output logic                 aw_event_valid_o,
     output ctx_t                 aw_event_o,
     output logic                 item_done_valid_o,
     output logic [SlotWidth-1:0] item_done_slot_o,
 
+    // Busy IDs, bursts queued or open, and any other work (busy_o leaves out the IDs)
     output logic [NumIds-1:0] ids_busy_o,
-    output logic              mid_burst_o,
+    output logic              pending_o,
     output logic              busy_o
 );
   import ev_wdma_pkg::*;
@@ -69,6 +75,8 @@ module ev_wdma_issue #(
   ev_pkg::axi_ax_t aw_q;
   logic [CreditWidth-1:0] credit_q;
 
+  logic burst_valid;
+  burst_t burst;
   logic any_free;
   logic [IdWidth-1:0] alloc_id;
   logic dead;
@@ -80,37 +88,54 @@ module ev_wdma_issue #(
   logic [CreditWidth-1:0] load_beats;
   logic finish;
   ctx_t load_ctx;
+  logic free;
 
   logic w_push;
   ev_pkg::axi_w_t w_in;
   logic w_in_ready;
   logic w_pop;
 
-  assign dead = (burst_i.kind == ItemShard) && slots_i[burst_i.slot].dead;
-  assign both_one_burst = burst_i.first_used && burst_i.second_used && !burst_i.split;
+  // Burst FIFO. Its ready is a register, and the pop below depends on the burst and on
+  // the AXI readys, so the FIFO stays in this part with the logic that pops it.
+  ev_fifo #(
+      .Depth (BurstDepth),
+      .data_t(burst_t)
+  ) u_burst_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (burst_valid_i),
+      .in_ready_o (burst_ready_o),
+      .in_data_i  (burst_i),
+      .out_valid_o(burst_valid),
+      .out_ready_i(finish),
+      .out_data_o (burst)
+  );
+
+  assign dead = (burst.kind == ItemShard) && slots_i[burst.slot].dead;
+  assign both_one_burst = burst.first_used && burst.second_used && !burst.split;
   assign aw_room = active_i && (!aw_valid_q || aw_ready_i) && any_free;
 
   // Burst of this cycle
   always_comb begin
     load = 1'b0;
     finish = 1'b0;
-    load_line = burst_i.line;
+    load_line = burst.line;
     load_len = '0;
     load_beats = CreditWidth'(1);
     w_push = 1'b0;
     w_in = '0;
-    w_in.data = burst_i.data;
-    w_in.strb = burst_i.first_strb;
+    w_in.data = burst.data;
+    w_in.strb = burst.first_strb;
     w_in.last = 1'b1;
-    if (burst_valid_i && burst_i.run) begin
+    if (burst_valid && burst.run) begin
       // One line of a run
-      w_in.strb = burst_i.first_strb;
-      if (burst_i.aw) begin
+      w_in.strb = burst.first_strb;
+      if (burst.aw) begin
         if (dead) begin
           finish = 1'b1;
         end else begin
-          load_len = burst_i.len;
-          w_in.last = (burst_i.len == '0);
+          load_len = burst.len;
+          w_in.last = (burst.len == '0);
           load = aw_room && (credit_q != '0);
           w_push = load;
           finish = load;
@@ -122,27 +147,27 @@ module ev_wdma_issue #(
         w_push = (credit_q != '0);
         finish = w_push;
       end
-    end else if (burst_valid_i) begin
+    end else if (burst_valid) begin
       unique case (state_q)
         IssueFirst: begin
-          if (dead || (!burst_i.first_used && !burst_i.second_used)) begin
+          if (dead || (!burst.first_used && !burst.second_used)) begin
             finish = 1'b1;
           end else begin
             if (both_one_burst) begin
               load_len   = 8'd1;
               load_beats = CreditWidth'(2);
               w_in.last  = 1'b0;
-            end else if (!burst_i.first_used) begin
-              load_line = burst_i.line + LineWidth'(1);
-              w_in.strb = burst_i.second_strb;
+            end else if (!burst.first_used) begin
+              load_line = burst.line + LineWidth'(1);
+              w_in.strb = burst.second_strb;
             end
             load   = aw_room && (credit_q >= load_beats);
             w_push = load;
-            finish = load && !both_one_burst && !(burst_i.first_used && burst_i.second_used);
+            finish = load && !both_one_burst && !(burst.first_used && burst.second_used);
           end
         end
         IssueSecondBeat: begin
-          w_in.strb = burst_i.second_strb;
+          w_in.strb = burst.second_strb;
           w_push = 1'b1;
           finish = 1'b1;
         end
@@ -150,8 +175,8 @@ module ev_wdma_issue #(
           if (dead) begin
             finish = 1'b1;
           end else begin
-            load_line = burst_i.line + LineWidth'(1);
-            w_in.strb = burst_i.second_strb;
+            load_line = burst.line + LineWidth'(1);
+            w_in.strb = burst.second_strb;
             load = aw_room && (credit_q != '0);
             w_push = load;
             finish = load;
@@ -162,16 +187,12 @@ module ev_wdma_issue #(
     end
   end
 
-  assign burst_ready_o = finish;
-  assign item_done_valid_o = finish && burst_i.last;
-  assign item_done_slot_o = burst_i.slot;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= IssueFirst;
     end else if (finish) begin
       state_q <= IssueFirst;
-    end else if (load && state_q == IssueFirst && !burst_i.run) begin
+    end else if (load && state_q == IssueFirst && !burst.run) begin
       state_q <= both_one_burst ? IssueSecondBeat : IssueSecondBurst;
     end
   end
@@ -181,9 +202,9 @@ module ev_wdma_issue #(
     if (!rst_ni) begin
       open_left_q <= '0;
       skip_q <= 1'b0;
-    end else if (burst_valid_i && burst_i.run && finish) begin
-      if (burst_i.aw) begin
-        open_left_q <= load ? burst_i.len : '0;
+    end else if (burst_valid && burst.run && finish) begin
+      if (burst.aw) begin
+        open_left_q <= load ? burst.len : '0;
         skip_q <= !load;
       end else if (!skip_q) begin
         open_left_q <= open_left_q - AxiLenWidth'(1);
@@ -193,9 +214,9 @@ module ev_wdma_issue #(
 
   always_comb begin
     load_ctx = '0;
-    load_ctx.slot = burst_i.slot;
-    load_ctx.list_index = burst_i.list_index;
-    load_ctx.kind = burst_i.kind;
+    load_ctx.slot = burst.slot;
+    load_ctx.list_index = burst.list_index;
+    load_ctx.kind = burst.kind;
   end
 
   // AW register
@@ -222,10 +243,39 @@ module ev_wdma_issue #(
 
   assign aw_valid_o = aw_valid_q;
   assign aw_o = aw_q;
-  assign aw_event_valid_o = load;
-  assign aw_event_o = load_ctx;
+
+  // Events towards the slot table. They are registered, as is the context read below,
+  // because the layout cuts a part at this module's ports and a path from one port to
+  // another with no flop has no share of the cycle there.
+  logic aw_event_valid_q;
+  ctx_t aw_event_q;
+  logic item_done_valid_q;
+  logic [SlotWidth-1:0] item_done_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_event_valid_q <= 1'b0;
+      aw_event_q <= '0;
+      item_done_valid_q <= 1'b0;
+      item_done_slot_q <= '0;
+    end else begin
+      aw_event_valid_q <= load;
+      aw_event_q <= load_ctx;
+      item_done_valid_q <= finish && burst.last;
+      item_done_slot_q <= burst.slot;
+    end
+  end
+
+  assign aw_event_valid_o = aw_event_valid_q;
+  assign aw_event_o = aw_event_q;
+  assign item_done_valid_o = item_done_valid_q;
+  assign item_done_slot_o = item_done_slot_q;
 
   // ID contexts
+  ctx_t ctx_rd;
+
+  assign free = free_valid_i && active_i;
+
   ev_id_ctx #(
       .NumIds (NumIds),
       .IdWidth(IdWidth),
@@ -237,14 +287,40 @@ module ev_wdma_issue #(
       .alloc_id_o  (alloc_id),
       .alloc_i     (load),
       .alloc_ctx_i (load_ctx),
-      .free_valid_i(free_valid_i),
+      .free_valid_i(free),
       .free_id_i   (free_id_i),
       .rd_id_i     (ctx_rd_id_i),
-      .rd_ctx_o    (ctx_rd_o),
+      .rd_ctx_o    (ctx_rd),
       .busy_o      (busy_q)
   );
 
+  // The context is read in the cycle of the B, before the ID can be given out again
+  ctx_t ctx_rd_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ctx_rd_q <= '0;
+    else ctx_rd_q <= ctx_rd;
+  end
+
+  assign ctx_rd_o   = ctx_rd_q;
   assign ids_busy_o = busy_q;
+
+  // Completion record's ID
+  logic record_out_q;
+  logic [IdWidth-1:0] record_id_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_out_q <= 1'b0;
+      record_id_q  <= '0;
+    end else if (load && burst.kind == ItemRecord) begin
+      record_out_q <= 1'b1;
+      record_id_q  <= alloc_id;
+    end else if (free && free_id_i == record_id_q) begin
+      record_out_q <= 1'b0;
+    end
+  end
+
+  assign record_out_o = record_out_q;
+  assign record_id_o  = record_id_q;
 
   // W FIFO with room reserved per burst
   ev_fifo #(
@@ -268,7 +344,7 @@ module ev_wdma_issue #(
   always_comb begin
     credit_take = '0;
     if (load) credit_take = load_beats;
-    else if (w_push && burst_i.run) credit_take = CreditWidth'(1);
+    else if (w_push && burst.run) credit_take = CreditWidth'(1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -279,9 +355,8 @@ module ev_wdma_issue #(
     end
   end
 
-  assign mid_burst_o = (state_q != IssueFirst) || (open_left_q != '0);
-  assign busy_o = aw_valid_q || w_valid_o || (busy_q != '0) || (state_q != IssueFirst) ||
-      (open_left_q != '0);
+  assign pending_o = burst_valid || (state_q != IssueFirst) || (open_left_q != '0);
+  assign busy_o = pending_o || aw_valid_q || w_valid_o || aw_event_valid_q || item_done_valid_q;
 
   // W bursts whose AW has been loaded, for the ordering check
   logic [CreditWidth:0] w_bursts_q;
@@ -333,28 +408,31 @@ module ev_wdma_issue #(
   else $error("ev_wdma_issue: busy ID allocated");
 
   a_free_busy_id :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_valid_i |-> busy_q[IdIndexWidth'(free_id_i)])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free |-> busy_q[IdIndexWidth'(free_id_i)])
   else $error("ev_wdma_issue: B response for an ID that is not outstanding");
+
+  a_one_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load && burst.kind == ItemRecord |-> !record_out_q)
+  else $error("ev_wdma_issue: second completion record started while one is out");
 
   // Lines of a run may be empty: its tail past col_count, or the rest of a cancelled run
   a_strobe_nonempty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      w_push && !burst_i.run |-> w_in.strb != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_push && !burst.run |-> w_in.strb != '0)
   else $error("ev_wdma_issue: W beat without a strobe");
 
   a_run_line_in_burst :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      burst_valid_i && burst_i.run && !burst_i.aw && !skip_q |-> open_left_q != '0)
+      burst_valid && burst.run && !burst.aw && !skip_q |-> open_left_q != '0)
   else $error("ev_wdma_issue: line of a run with no burst open");
 
   a_run_burst_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      burst_valid_i && burst_i.run && burst_i.aw |-> open_left_q == '0)
+      burst_valid && burst.run && burst.aw |-> open_left_q == '0)
   else $error("ev_wdma_issue: burst opened before the previous one got all its lines");
 
   a_lone_after_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      burst_valid_i && !burst_i.run |-> open_left_q == '0)
+      burst_valid && !burst.run |-> open_left_q == '0)
   else $error("ev_wdma_issue: lone beat inside an open burst");
 endmodule
