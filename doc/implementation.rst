@@ -1038,10 +1038,10 @@ before any buffering unless the last column says otherwise.
      - ``synth-part-rdma_align``, ``b0e5b16``
    * - ``wdma``
      - ``u_top.u_wdma`` less addr and issue
-     - 40,185
+     - 31,688
      - 0
-     - -204
-     - ``synth-part-wdma``, ``b0e5b16``
+     - +75
+     - ``synth-part-wdma``, ``62d5710``
    * - ``wdma_addr``
      - ``u_top.u_wdma.u_addr``
      - 23,301
@@ -1050,10 +1050,10 @@ before any buffering unless the last column says otherwise.
      - ``synth-part-wdma_addr``, ``b0e5b16``
    * - ``wdma_issue``
      - ``u_top.u_wdma.u_issue``
-     - 17,746
+     - 23,268
      - 0
-     - -775
-     - ``synth-part-wdma_issue``, ``b0e5b16``
+     - +745
+     - ``synth-part-wdma_issue``, ``62d5710``
    * - ``loc``
      - ``u_top.u_loc`` less its five parts
      - 20,317
@@ -1153,18 +1153,22 @@ leaves it again through logic, so it fails under any placement (see Budgets at a
      - ``slots_i``
      - ``wr_o``, ``wr_valid_o``, ``data_ready_o``
      - -789
-   * - ``wdma``
-     - ``u_issue.mid_burst_o``, ``u_issue.busy_o``
-     - ``write_done_valid_o``, ``idle_o``
-     - -204
-   * - ``wdma_issue``
-     - ``burst_i``, ``ctx_rd_id_i``
-     - ``aw_event_valid_o``, ``ctx_rd_o``
-     - -775
    * - ``kes``
      - ``stop_i``
      - ``u_lambda.start_i``
      - -237
+
+The ``wdma`` part failed on ``b0e5b16`` from ``u_issue.mid_burst_o`` and
+``u_issue.busy_o`` to ``write_done_valid_o`` and ``idle_o`` (-204 ps), and
+``wdma_issue`` from ``burst_i`` and ``ctx_rd_id_i`` to ``aw_event_valid_o`` and
+``ctx_rd_o`` (-775 ps). The issue stage now holds the burst FIFO and registers its AW
+and item events and the context it reads for a B, and ev_wdma sees the issue stage's
+flags through registers (see the ev_wdma section, Pipeline). ``wdma_issue`` grew by the
+burst FIFO, from 16,645 to 23,268 cells, and meets its budgets with +745 ps at the slow
+corner, worst from the cancel flags on ``slots_i`` to the ID contexts. ``wdma`` lost it,
+from 36,861 to 31,688 cells, and meets them with +75 ps, worst on the B ID that passes
+through it as a wire to the issue stage. On the tree before the change (``888b4e9``)
+the two parts gave -195 ps and -765 ps.
 
 The parts add up to more than the whole build they came from, because nothing is
 optimized across a cut. A constant tied at the top level, for example, no longer

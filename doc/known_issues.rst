@@ -46,8 +46,15 @@ Features not built
        ``aw_event_valid_o`` (-775 ps) and ``ctx_rd_id_i`` to ``ctx_rd_o``
        (-682 ps), and ``kes`` ``stop_i`` to ``u_lambda.start_i`` (-237 ps). Each needs
        a flop on one side of the cut in the RTL or a cut elsewhere, so these parts
-       cannot pass layout as they are. The paths found under the earlier 50 % budget in
-       ``fix``, ``loc_forney`` and ``wdma`` are registered, and ``fix`` and
+       cannot pass layout as they are. The ``wdma`` and ``wdma_issue`` paths are now
+       registered in the RTL, and on ``62d5710`` ``make synth-part-wdma_issue`` gives
+       +745 ps and ``make synth-part-wdma`` +75 ps at the slow corner (-765 ps and
+       -195 ps on ``888b4e9``). The worst path left in ``wdma`` is the B ID passing
+       through it as a wire to the issue stage. On the same tree the ev_wdma unit tests
+       of all five builds, the three ``formal-wdma`` tasks and 13 top-level tests pass,
+       among them ``tb-test-encode_perf`` with 4.911 data symbols per cycle as before.
+       ``tb-test-recover_perf`` was not run. The paths found under the earlier 50 %
+       budget in ``fix``, ``loc_forney`` and ``wdma`` are registered, and ``fix`` and
        ``loc_forney`` have no failing path (+636 ps and +637 ps). Wires that pass
        straight through a part (the Forney, scale, buffer-port and bad-row wires of
        ``loc``, for example) now have 5 % of the cycle in that part and 5 % in its

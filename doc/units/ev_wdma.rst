@@ -172,7 +172,9 @@ burst and W FIFOs are empty and no scratchpad read is out. It is an AND of state
 registers and no ``write_done`` follows its rise. The busy flag of ``ev_wdma_addr``
 enters it through a register that is also set by an item handshake into that module,
 and the busy flag of ``ev_wdma_issue`` through one that is also set by a burst offered
-to it, so ``idle_o`` rises one cycle after the address and issue stages empty. A
+to it. That register takes the busy IDs without the one that the B of the cycle frees,
+so ``idle_o`` still rises in the cycle after the last B. Otherwise it rises one cycle
+after the address and issue stages empty. A
 cancelled command leaves its slot only when the front end, the address stages and
 the issue stage hold nothing of it, and the issue stage's part of that test (a burst
 in its FIFO or a burst still open) goes through a register in the same way.
@@ -257,8 +259,8 @@ every output of the three modules comes from registers or passes through one fir
        registered in ``ev_wdma``. The record's B is matched against the record ID
        register instead.
    * - B valid to the ID release
-     - None needed, the AND with the reset-release flag is done in ``ev_wdma_issue``
-       so that the B valid passes ``ev_wdma`` as a plain wire.
+     - No register. The AND with the reset-release flag is done in ``ev_wdma_issue``,
+       so the B valid crosses ``ev_wdma`` as a plain wire.
    * - Busy flag of ``ev_wdma_addr`` to ``idle_o`` and to the slot retire
      - Busy register in ``ev_wdma``.
    * - Busy and burst flags of ``ev_wdma_issue`` to ``idle_o``, and to the slot retire
@@ -298,8 +300,9 @@ data waits in its FIFO.
        the port-to-port registers)
    * - The same with groups of 64 beats, a whole row of 32 beats per group
        (``wdma-unit-runs64-rate``)
-     - 0.806 row beats per cycle, 20 writes in flight, 21.8 beats per burst, 64
-       lookups for 2,048 beats (0.824 before the port-to-port registers)
+     - 0.805 row beats per cycle, 20 writes in flight, 21.8 beats per burst, 64
+       lookups for 2,048 beats (0.806 before the issue stage's event and context
+       registers, 0.824 before the port-to-port registers)
 
 With one row beat per burst the write-out rate is set by 32 bursts per memory
 latency. With groups of eight beats the bursts are longer but still bounded by the
