@@ -1039,10 +1039,10 @@ before any buffering unless the last column says otherwise.
      - ``synth-part-rdma_align``, ``b0e5b16``
    * - ``wdma``
      - ``u_top.u_wdma`` less addr and issue
-     - 40,185
+     - 31,688
      - 0
-     - -204
-     - ``synth-part-wdma``, ``b0e5b16``
+     - +75
+     - ``synth-part-wdma``, ``62d5710``
    * - ``wdma_addr``
      - ``u_top.u_wdma.u_addr``
      - 23,301
@@ -1051,10 +1051,10 @@ before any buffering unless the last column says otherwise.
      - ``synth-part-wdma_addr``, ``b0e5b16``
    * - ``wdma_issue``
      - ``u_top.u_wdma.u_issue``
-     - 17,746
+     - 23,268
      - 0
-     - -775
-     - ``synth-part-wdma_issue``, ``b0e5b16``
+     - +745
+     - ``synth-part-wdma_issue``, ``62d5710``
    * - ``loc``
      - ``u_top.u_loc`` less its five parts
      - 20,317
@@ -1119,8 +1119,67 @@ combinational paths from the slot table to its item output 1,360 ps over budget,
 out is 40,185 cells, at the limit. ev_kes with its lambda update cut out is 24,567
 cells and the lambda update 25,606, so the split made on estimates holds.
 
-Every part that fails setup after synthesis does so on a path that enters it and
-leaves it again through logic, so it fails under any placement (see Budgets at a cut):
+A path that enters a part and leaves it again through logic, with no flop, fails under
+any placement (see Budgets at a cut). ``make synth-part-PART`` on ``b0e5b16`` found such
+paths in eight parts. Every one of them in ``csr``, ``kes``, ``rdma``, ``rdma_ret``,
+``rdma_align``, ``wdma`` and ``wdma_issue``, and those of ev_seq's pass port, now has a
+flop at the cut, and each part's worst setup slack after synthesis (slow corner, every
+path) is positive:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 12 12 28
+
+   * - Part
+     - Path on ``b0e5b16`` and the change
+     - Before (ps)
+     - After (ps)
+     - Tree
+   * - ``csr``
+     - ``axil_req_i`` to ``axil_pending_o``, now from flops only, the raw VALIDs are
+       ORed in at the top level
+     - -435
+     - +493.5
+     - ``synth-part-csr``, ``58c06f5``
+   * - ``kes``
+     - ``stop_i`` to ``u_lambda.start_i``, the start sees the registered stop
+     - -237
+     - +781.9
+     - ``synth-part-kes``, ``3dc012a``
+   * - ``rdma``
+     - ``m_axi_rsp_i`` to ``desc_req_ready_o`` and ``job_stop_i`` to
+       ``load_done_valid_o``, a two-entry AR queue and a registered context read
+     - -421
+     - +100.0
+     - ``synth-part-rdma``, ``4cbd0f7``
+   * - ``rdma_ret``
+     - ``ctx_rd_i`` to ``free_valid_o``, a lookup register and registered outputs
+     - -525
+     - +535.4
+     - ``synth-part-rdma_ret``, ``4cbd0f7``
+   * - ``rdma_align``
+     - ``slots_i`` to ``wr_o``, a one-beat skid register
+     - -789
+     - +579.6
+     - ``synth-part-rdma_align``, ``572bf56``
+   * - ``wdma``
+     - ``u_issue.mid_burst_o`` to ``write_done_valid_o``, issue flags through
+       registers, B registered
+     - -204
+     - +75.0
+     - ``synth-part-wdma``, ``62d5710``
+   * - ``wdma_issue``
+     - ``burst_i`` to ``aw_event_valid_o`` and ``ctx_rd_id_i`` to ``ctx_rd_o``, the
+       burst FIFO moved in, events and context read registered
+     - -775
+     - +745.4
+     - ``synth-part-wdma_issue``, ``62d5710``
+
+The worst paths left in ``rdma`` and ``wdma`` are wires that pass through the part (the
+descriptor response and the B ID), at +100 ps and +75 ps, a thin margin for layout.
+``wdma_issue`` grew by the burst FIFO from 16,645 to 23,268 cells and ``wdma`` shrank
+from 36,861 to 31,688. ``seq`` still fails, on its buffer port alone
+(``make synth-part-seq`` on ``fffc88b``, -387.4 ps, was -799 ps):
 
 .. list-table::
    :header-rows: 1
@@ -1138,26 +1197,10 @@ leaves it again through logic, so it fails under any placement (see Budgets at a
      - ``pbuf_req_valid_i``, ``pbuf_req_i``
      - ``kes_buf_req_valid_o``, ``kes_buf_req_o``
      - -352
-   * - ``rdma``
-     - ``m_axi_rsp_i``, ``job_stop_i``
-     - ``desc_req_ready_o``, ``load_done_valid_o``
-     - -421
-   * - ``rdma_ret``
-     - ``ctx_rd_i``
-     - ``free_valid_o``, ``desc_returned_o``
-     - -525
-   * - ``rdma_align``
-     - ``slots_i``
-     - ``wr_o``, ``wr_valid_o``, ``data_ready_o``
-     - -789
-   * - ``wdma``
-     - ``u_issue.mid_burst_o``, ``u_issue.busy_o``
-     - ``write_done_valid_o``, ``idle_o``
-     - -204
-   * - ``wdma_issue``
-     - ``burst_i``, ``ctx_rd_id_i``
-     - ``aw_event_valid_o``, ``ctx_rd_o``
-     - -775
+
+The request needs ev_kes's input register moved into the router. The answer needs a
+register, for which the fixed buffer-port latency of ev_xform has no cycle, or the
+response multiplexer placed in the top part.
 
 The parts add up to more than the whole build they came from, because nothing is
 optimized across a cut. A constant tied at the top level, for example, no longer

@@ -35,42 +35,27 @@ Features not built
    * - Paths through a part
      - A path that enters a unit's part at one cut port and leaves it at another
        through logic, without a flop, has no share of the cycle under the cut budgets
-       and fails setup at both corners. ``make synth-part-PART`` on ``b0e5b16`` (slow
-       corner, ideal clock, no wires) found them in eight parts: ``csr``
-       ``axil_req_i`` to ``axil_pending_o`` (-435 ps), ``seq`` ``bad_count_i`` to
-       ``kes_pass_ready_o`` (-799 ps) and ``kes_pass_i`` to ``pass_o`` (-414 ps),
-       ``rdma`` ``m_axi_rsp_i`` to ``desc_req_ready_o`` (-421 ps) and ``job_stop_i`` to
-       ``load_done_valid_o`` (-405 ps), ``rdma_ret`` ``ctx_rd_i`` to ``free_valid_o``
-       (-525 ps), ``rdma_align`` ``slots_i`` to ``wr_o`` (-789 ps), ``wdma`` ``u_issue.mid_burst_o`` to
-       ``write_done_valid_o`` (-204 ps), ``wdma_issue`` ``burst_i`` to
-       ``aw_event_valid_o`` (-775 ps) and ``ctx_rd_id_i`` to ``ctx_rd_o``
-       (-682 ps), and ``kes`` ``stop_i`` to ``u_lambda.start_i`` (-237 ps). Each needs
-       a flop on one side of the cut in the RTL or a cut elsewhere, so these parts
-       cannot pass layout as they are. The paths of ``rdma``, ``rdma_ret`` and
-       ``rdma_align`` are now registered (see the ev_rdma specification, Paths through
-       the cut). On ``4cbd0f7`` ``make synth-part-rdma`` gives +100.0 ps, worst on
-       the descriptor-response wires that pass through the part, and
-       ``synth-part-rdma_ret`` +535.4 ps. ``synth-part-rdma_align`` gives +579.6 ps on
-       ``572bf56``, whose ev_rdma_align is the same. These are the worst slacks over
-       every path at the slow corner, so the three parts have no failing path after
-       synthesis. They have not been placed or routed. The paths found under the earlier 50 % budget in
-       ``fix``, ``loc_forney`` and ``wdma`` are registered, and ``fix`` and
-       ``loc_forney`` have no failing path (+636 ps and +637 ps). The ``csr`` and
-       ``kes`` paths and the pass-port paths of ``seq`` now have a flop at the cut
-       (see the ev_csr, ev_kes and ev_seq sections). ``make synth-part-csr`` on
-       ``58c06f5`` gives +493.5 ps and ``make synth-part-kes`` on ``3dc012a`` +781.9 ps.
-       Each pass of ev_loc and ev_kes now spends two cycles more in ev_seq's router, and
-       ``tb-test-recover_perf`` has not been run since, so the RECOVER figure is from
-       before. In ``make synth-part-seq`` on ``fffc88b`` the
-       pass-port paths are gone, and ``seq`` fails by 387.4 ps on its buffer port alone.
-       ev_xform's request goes on to ev_kes's store without a flop (``pbuf_req_i`` to
-       ``kes_buf_req_o``, -352 ps), and the answers of ev_loc's and ev_kes's stores
-       reach ev_xform through the router's response multiplexer (``kes_buf_rsp_i`` and
-       ``loc_buf_rsp_i`` to ``pbuf_rsp_o``, -387 ps). The request needs ev_kes's input
-       register moved into the router, and the answer either a register, for which the
-       fixed buffer-port latency has no room, or the multiplexer placed in the top
-       part. Wires that pass straight through a part (the Forney, scale, buffer-port
-       and bad-row wires of ``loc``, for example) now have 5 % of the cycle in that part and 5 % in its
+       and fails setup at both corners. ``make synth-part-PART`` on ``b0e5b16`` found
+       them in eight parts. Those of ``csr``, ``kes``, ``rdma``, ``rdma_ret``,
+       ``rdma_align``, ``wdma`` and ``wdma_issue`` and those of ev_seq's pass port now
+       have a flop at the cut, and each of these parts has positive worst setup slack
+       after synthesis (see the implementation notes, Part sizes). These
+       parts have not been placed or routed since. ``seq`` still fails by 387.4 ps on
+       its buffer port (``make synth-part-seq`` on ``fffc88b``): ev_xform's request goes
+       on to ev_kes's store without a flop (-352 ps), and the answers of ev_loc's and
+       ev_kes's stores reach ev_xform through the router's response multiplexer
+       (-387 ps), for which the fixed buffer-port latency leaves no cycle. The margins
+       left in ``rdma`` (+100 ps) and ``wdma`` (+75 ps) are on wires that pass through
+       the part. The added flops cost cycles: each pass of ev_loc and ev_kes spends two
+       more in ev_seq's router, every read return and descriptor fetch one more, and a
+       write_done leaves two cycles after its last B (one before). Small ENCODE jobs
+       with near memory fell from 4.57 to 4.34 jobs per 1,000 cycles
+       (``tb-test-host_small_jobs``). The rdma change also lets a command that ends in
+       the cycle of a stop keep its load_done (ev_rdma section, Stop and errors). The
+       wait of ev_seq's router for ev_fix now rests on ev_fix turning busy only under a
+       pass in flight, which a simulation assertion checks and no proof does. Wires
+       that pass straight through a part (the Forney, scale, buffer-port and bad-row
+       wires of ``loc``, for example) have 5 % of the cycle in that part and 5 % in its
        parent (see the implementation notes, Budgets at a cut), and ``loc`` meets them
        with +87 ps after synthesis.
    * - Synthesis of the full default build
