@@ -28,7 +28,9 @@ endclass
 // memory have been dispatched, each queue's in ring order. A transfer is
 // charged to a job only when no other job that could be running may own it,
 // so a read of a line that a queued job shares with the running one proves
-// nothing. The byte values are the scoreboard's business.
+// nothing. Reads are held to the same order: a read burst that only a job
+// unable to run may read is flagged. The byte values are the scoreboard's
+// business.
 class ev_write_check;
   string name = "write_check";
   int unsigned report_limit = 8;
@@ -190,25 +192,44 @@ class ev_write_check;
     return 0;
   endfunction
 
+  protected static function bit reads_burst(ev_job job, ev_axi_burst burst);
+    longint unsigned first = burst.ax.addr >> 6;
+    if (job.prediction == null) return 0;
+    for (longint unsigned line = first; line <= first + burst.ax.len; line++) begin
+      if (!job.prediction.read_lines.exists(line)) return 0;
+    end
+    return 1;
+  endfunction
+
   // Read burst taken: charged to the one job that could be running and may
-  // read every line of it
+  // read every line of it. Only descriptors are fetched ahead of dispatch, so
+  // a burst that only a job unable to run yet may read is flagged. A burst
+  // that no live job may read is the scoreboard's to report.
   function void read_accepted(ev_axi_burst burst, const ref ev_job live[$]);
     ev_job candidates[$];
     ev_job owner;
     int unsigned owners = 0;
-    longint unsigned first = burst.ax.addr >> 6;
     running_candidates(live, candidates);
     foreach (candidates[c]) begin
-      bit reads_all = candidates[c].prediction != null;
-      for (longint unsigned line = first; reads_all && line <= first + burst.ax.len; line++) begin
-        reads_all = candidates[c].prediction.read_lines.exists(line);
-      end
-      if (reads_all) begin
+      if (reads_burst(candidates[c], burst)) begin
         owner = candidates[c];
         owners++;
       end
     end
     if (owners == 1) charge(burst, owner);
+    if (owners != 0) return;
+
+    foreach (live[j]) begin
+      if (reads_burst(live[j], burst)) begin
+        report_not_running($sformatf(
+                           "read burst at 0x%0h (%0d beats) of %s",
+                           burst.ax.addr,
+                           int'(burst.ax.len) + 1,
+                           live[j].describe()
+                           ), live[j], live, candidates);
+        return;
+      end
+    end
   endfunction
 
   // Live jobs whose output shard or status array holds the byte
@@ -262,28 +283,20 @@ class ev_write_check;
     transfer_owner.delete(burst);
   endfunction
 
-  // A write into a job that could not run: one seen before the latest has
+  // A transfer of a job that could not run: one seen before the latest has
   // ended, any other is queued behind the running one
-  protected function void report_not_running(ev_axi_burst burst, int unsigned length, ev_job owner,
-                                             string where, const ref ev_job live[$],
+  protected function void report_not_running(string transfer, ev_job owner,
+                                             const ref ev_job live[$],
                                              const ref ev_job candidates[$]);
     ev_job last = latest(live);
     ev_job running = last;
     foreach (candidates[c]) if (busy(candidates[c])) running = candidates[c];
     if (seen(owner) && last != null && last != owner) begin
-      violation($sformatf(
-                "write burst at 0x%0h (%0d beats) into %s after %s started",
-                burst.ax.addr,
-                length,
-                where,
-                last.describe()
-                ));
+      violation($sformatf("%s after %s started", transfer, last.describe()));
     end else begin
       violation($sformatf(
-                "write burst at 0x%0h (%0d beats) into %s, a job queued behind %s",
-                burst.ax.addr,
-                length,
-                where,
+                "%s, a job queued behind %s",
+                transfer,
                 (running == null) ? "no running job" : running.describe()
                 ));
     end
@@ -375,7 +388,9 @@ class ev_write_check;
     end
 
     if (kind != WriteRecord && !can_run) begin
-      report_not_running(burst, length, owner, where, live, candidates);
+      report_not_running($sformatf(
+                         "write burst at 0x%0h (%0d beats) into %s", burst.ax.addr, length, where
+                         ), owner, live, candidates);
     end
 
     foreach (beats[b]) begin

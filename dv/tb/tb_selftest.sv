@@ -104,21 +104,34 @@ module tb_selftest;
     probe.check.expected_faults = 0;
   endtask
 
-  // Write check on the memory's traffic. The running job and the job queued
-  // behind it both read one line. The running job's own line and its shard
-  // writes are legal, and a write into the queued job's shard while the running
-  // job still has a read open is not, though the shared read came first.
+  // Write and read order on the memory's traffic. The running job and the job
+  // queued behind it on another ring both read one line, and two more jobs wait
+  // behind the running one on its own ring. The running job's own line and its
+  // shard writes are legal. A write into the queued job's shard or a read of its
+  // input while the running job still has a read open is not, though the
+  // shared read came first, and neither is a read of the job two places behind
+  // the running one on its ring.
   task automatic write_check_faults();
     ev_write_probe probe = new(64'h5_0008_0000);
     ev_job running = ev_write_check::self_job(
         "running", 0, 4, 64'h5_0000_0000, '{2, 3}, 64'h5_0001_0000, 64'h5_0003_0000
     );
+    ev_job next = ev_write_check::self_job(
+        "next", 0, 4, 64'h5_0000_2000, '{3}, 64'h5_0001_2000, 64'h5_0003_2000
+    );
+    ev_job after_next = ev_write_check::self_job(
+        "after_next", 0, 4, 64'h5_0000_3000, '{3}, 64'h5_0001_3000, 64'h5_0003_3000
+    );
     ev_job queued = ev_write_check::self_job(
         "queued", 1, 4, 64'h5_0000_1000, '{2, 3}, 64'h5_0001_1000, 64'h5_0003_1000
     );
+    next.ring_index = 1;
+    after_next.ring_index = 2;
     running.prediction.may_read(64'h5_0002_0000, 64);
     queued.prediction.may_read(64'h5_0002_0000, 64);
     probe.add(running);
+    probe.add(next);
+    probe.add(after_next);
     probe.add(queued);
     mem.listeners.push_back(probe);
 
@@ -135,8 +148,17 @@ module tb_selftest;
     repeat (20) @(posedge clk);
     manager.write(17, 64'h5_0000_1100, 1);
     expect_write_flagged(probe, "queued job's shard", "a job queued behind running");
+
+    manager.read(19, 64'h5_0001_0000, 1);
+    repeat (20) @(posedge clk);
+    manager.read(20, 64'h5_0001_1000, 1);
+    expect_write_flagged(probe, "queued job's input", "read burst at 0x500011000 (1 beats) of queued"
+                         );
     mem.read_latency_min = 2;
     mem.read_latency_max = 20;
+
+    manager.read(21, 64'h5_0001_3000, 1);
+    expect_write_flagged(probe, "input two places behind", "of after_next q0 slot 2");
 
     manager.write(18, 64'h5_0004_0000, 1);
     expect_write_flagged(probe, "no buffer", "outside every live buffer");
