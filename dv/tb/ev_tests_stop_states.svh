@@ -73,6 +73,9 @@ virtual class ev_stop_states_test extends ev_decode_test;
   int unsigned targets_reached;
   int unsigned targets_stopped;
 
+  // Fewest states that a run must stop in, set by each test
+  int unsigned min_stopped;
+
   function new(ev_env env, string name, bit [7:0] opcode);
     super.new(env, name, opcode);
     budget = 6_000_000;
@@ -773,7 +776,10 @@ virtual class ev_stop_states_test extends ev_decode_test;
     // The dry run: a whole copy, whose trace the aborts aim at
     run_copy("dry", 0, 0, -1, dry);
     trace = spans;
-    if (trace.size() == 0) return;
+    if (trace.size() == 0) begin
+      ev_tb_log::error(name, "the dry run left no trace of states, so none can be aimed at");
+      return;
+    end
     list_reached(trace, "dry run");
 
     if (last_state < 0) last_state = program_count() - 1;
@@ -821,28 +827,43 @@ virtual class ev_stop_states_test extends ev_decode_test;
           "BY DESIGN an abort that arrives once the data work is over (StDrain, StStatus, StEnd) leaves the job's own status, and a job stopped by a read error keeps READ_ERROR");
     end
 
-    $display("MEASURE %s: %0d states reached, %0d stopped in, %0d copies of the stripe", name,
-             targets_reached, targets_stopped, copies);
+    $display(
+        "MEASURE %s: %0d states reached, %0d stopped in (minimum %0d), %0d copies of the stripe",
+        name, targets_reached, targets_stopped, min_stopped, copies);
     foreach (summary[i]) ev_tb_log::info(name, summary[i]);
+    check_minimum();
   endtask
+
+  function void check_minimum();
+    if (targets_stopped < min_stopped) begin
+      ev_tb_log::error(name, $sformatf(
+                       "stopped in %0d states, fewer than the minimum of %0d",
+                       targets_stopped,
+                       min_stopped
+                       ));
+    end
+  endfunction
 endclass
 
 class ev_test_stop_states_encode extends ev_stop_states_test;
   function new(ev_env env);
     super.new(env, "stop_states_encode", ev_pkg::OpEncode);
     job_targets = 1;
+    min_stopped = 9;
   endfunction
 endclass
 
 class ev_test_stop_states_delta extends ev_stop_states_test;
   function new(ev_env env);
     super.new(env, "stop_states_delta", ev_pkg::OpDelta);
+    min_stopped = 7;
   endfunction
 endclass
 
 class ev_test_stop_states_recover extends ev_stop_states_test;
   function new(ev_env env);
     super.new(env, "stop_states_recover", ev_pkg::OpRecover);
+    min_stopped = 9;
   endfunction
 
   virtual function string unreached_reason(int state);
@@ -855,7 +876,8 @@ endclass
 class ev_test_stop_states_repair extends ev_stop_states_test;
   function new(ev_env env);
     super.new(env, "stop_states_repair", ev_pkg::OpRepair);
-    last_state = 11;
+    last_state  = 11;
+    min_stopped = 9;
   endfunction
 endclass
 
@@ -863,12 +885,14 @@ class ev_test_stop_states_repair_solve extends ev_stop_states_test;
   function new(ev_env env);
     super.new(env, "stop_states_repair_solve", ev_pkg::OpRepair);
     first_state = 12;
+    min_stopped = 5;
   endfunction
 endclass
 
 class ev_test_stop_states_verify extends ev_stop_states_test;
   function new(ev_env env);
     super.new(env, "stop_states_verify", ev_pkg::OpVerify);
+    min_stopped = 12;
   endfunction
 endclass
 
@@ -877,6 +901,7 @@ endclass
 class ev_test_stop_states_reset extends ev_stop_states_test;
   function new(ev_env env);
     super.new(env, "stop_states_reset", ev_pkg::OpRepair);
+    min_stopped = 9;
   endfunction
 
   // Waits for the runner state inside StRun and resets in that cycle
@@ -970,8 +995,9 @@ class ev_test_stop_states_reset extends ev_stop_states_test;
     reset_in(ev_pkg::OpRepair, 17);
     reset_in(ev_pkg::OpVerify, 8);
     reset_in(ev_pkg::OpVerify, 6);
-    $display("MEASURE %s: %0d states reached, %0d reset in", name, targets_reached,
-             targets_stopped);
+    $display("MEASURE %s: %0d states reached, %0d reset in (minimum %0d)", name, targets_reached,
+             targets_stopped, min_stopped);
     foreach (summary[i]) ev_tb_log::info(name, summary[i]);
+    check_minimum();
   endtask
 endclass
