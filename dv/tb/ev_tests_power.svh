@@ -186,6 +186,7 @@ class ev_test_power_idle_gating extends ev_test_power_base;
   protected longint unsigned job_cycles;
   protected longint unsigned high_cycles[ev_pkg::NumGates];
   protected int unsigned misses[ev_pkg::NumGates];
+  protected int unsigned stalls;
 
   function new(ev_env env);
     super.new(env, "power_idle_gating");
@@ -243,15 +244,25 @@ class ev_test_power_idle_gating extends ev_test_power_base;
 
   // Waits for reads in flight (mode 0), writes in flight (1) or writes with no
   // read in flight (2), then stops every channel of the memory for a while.
-  // Gives up when the job has its record.
-  task stall_bus(int unsigned mode, int unsigned cycles, ev_job job = null);
+  // Gives up when the job has its record or after 400,000 cycles, which fails
+  // the test unless the stall was marked optional.
+  task stall_bus(int unsigned mode, int unsigned cycles, ev_job job, bit optional = 0);
     int unsigned saved[5];
     longint unsigned start = env.ctrl.cycle;
+    string modes[3] = '{"reads in flight", "writes in flight", "writes with no read in flight"};
     forever begin
       @(posedge env.ctrl.clk_i);
       #(SampleDelay);
-      if (job != null && job.done) return;
-      if (env.ctrl.cycle - start > 400_000) return;
+      if ((job != null && job.done) || env.ctrl.cycle - start > 400_000) begin
+        if (!optional) begin
+          ev_tb_log::error(name, $sformatf(
+                           "the planned stall with %s never happened (%s)",
+                           modes[mode],
+                           (job != null && job.done) ? {job.name, " ended first"} : "400,000 cycles"
+                           ));
+        end
+        return;
+      end
       if (mode == 0 && mem.outstanding_reads() != 0) break;
       if (mode == 1 && mem.outstanding_writes() != 0) break;
       if (mode == 2 && mem.outstanding_writes() != 0 && mem.outstanding_reads() == 0) break;
@@ -264,6 +275,7 @@ class ev_test_power_idle_gating extends ev_test_power_base;
         mem.b_valid_percent
     };
     mem.set_backpressure(0);
+    stalls++;
     env.wait_cycles(cycles);
     mem.ar_ready_percent = saved[0];
     mem.aw_ready_percent = saved[1];
@@ -349,6 +361,7 @@ class ev_test_power_idle_gating extends ev_test_power_base;
 
   virtual task body();
     longint unsigned records;
+    ev_job stalled;
     if (!env.ctrl.gate_probes_present) begin
       ev_tb_log::error(name, "the clock enables are not probed (u_dut.gate_en), nothing to check");
     end
@@ -391,11 +404,12 @@ class ev_test_power_idle_gating extends ev_test_power_base;
     // one job, so that units wait with work pending and must stay clocked
     settle();
     records = sb.records;
+    stalled = encode_job("stalled", 256, 6, 4096);
     fork
-      host.submit(encode_job("stalled", 256, 6, 4096), 7);
-      stall_bus(0, 300);
+      host.submit(stalled, 7);
+      stall_bus(0, 300, stalled);
     join
-    stall_bus(1, 300);
+    stall_bus(1, 300, stalled);
     wait_records(records + 1, 400_000);
     check_idle("after a job with stalled channels");
     service_all(100_000, "stalled job");
@@ -415,10 +429,18 @@ class ev_test_power_idle_gating extends ev_test_power_base;
         host.submit(rebuild, 6);
         stall_bus(0, 300, rebuild);
       join
+
+      // The last write-out has no read beside it, so the first of these stalls
+      // is certain. The job may end before the later ones.
+      stalls = 0;
       for (int i = 0; i < 6; i++) begin
-        stall_bus(2, 300, rebuild);
+        stall_bus(2, 300, rebuild, i != 0);
         env.wait_cycles($urandom_range(400, 50));
       end
+      ev_tb_log::info(name, $sformatf(
+                      "%0d of 6 stalls with writes and no read in flight before the RECOVER record",
+                      stalls
+                      ));
       wait_records(records + 1, 1_000_000);
       check_idle("after a RECOVER job with stalled channels");
       service_all(100_000, "stalled RECOVER job");
