@@ -277,11 +277,16 @@ class ev_job_model;
     end
   endfunction
 
+  // A column whose kept shards are no codeword fails its check. The job then
+  // completes FAILED, and only the tiles before the failing one are written.
   protected function void predict_recover(ev_job job, ev_code code, const ref bit [63:0] addr[],
                                           input bit erased[]);
     bit load[] = new[job.n];
     bit erased_position[] = new[job.n];
     ev_stripe_t shards;
+    int first_failed = -1;
+    int columns = -1;
+    int unsigned tile_width = half_symbols >> lg_ceil(job.n);
     foreach (load[i]) begin
       load[i] = !erased[i];
       erased_position[job.position_of(i)] = erased[i];
@@ -291,18 +296,39 @@ class ev_job_model;
       count_recover(code, erased_position, shards);
     end else begin
       load_stripe(job, code, addr, load, shards);
-      void'(code.recover_stripe(shards, erased_position));
+      first_failed = recover_columns(code, shards, erased_position);
+    end
+    if (first_failed >= 0) begin
+      columns = first_failed / int'(tile_width) * int'(tile_width);
+      job.prediction.status = ev_pkg::CplFailed;
+      job.prediction.codeword_columns = columns;
     end
     foreach (erased[i]) begin
       if (erased[i]) begin
-        expect_shard(job, addr, shards, i);
-        job.prediction.status_bytes[i] = ev_pkg::ShardErased;
+        expect_shard(job, addr, shards, i, columns);
+        job.prediction.output_shard[i] = 1;
+        job.prediction.status_bytes[i] = (first_failed >= 0) ? ev_pkg::ShardUnrecovered :
+            ev_pkg::ShardErased;
       end else begin
         job.prediction.mark_data(addr[i], job.shard_bytes);
       end
     end
     job.prediction.bad_count = 16'(ev_repair::count_of(erased));
     mark_inputs(job, addr, load);
+  endfunction
+
+  // Rebuilds every column in place and returns the first that fails its
+  // check, or -1
+  protected function int recover_columns(ev_code code, ref ev_stripe_t shards,
+                                         input bit erased_position[]);
+    int first_failed = -1;
+    code.set_erasures(erased_position);
+    for (int p = 0; p < shards[0].size(); p++) begin
+      ev_vec_t column = code.column_of(shards, p);
+      if (!code.recover_column(column) && first_failed < 0) first_failed = p;
+      foreach (erased_position[i]) if (erased_position[i]) shards[i][p] = column[i];
+    end
+    return first_failed;
   endfunction
 
   // Butterflies of a RECOVER without running it: the locator, then one column, since

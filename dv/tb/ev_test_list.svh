@@ -36,6 +36,7 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
   ev_test_recover_invalid recover_invalid;
   ev_test_recover_errors recover_errors;
   ev_test_recover_abort recover_abort;
+  ev_test_recover_failed recover_failed;
   ev_test_recover_reset recover_reset;
   ev_test_recover_masked recover_masked;
   ev_test_recover_refill recover_refill;
@@ -180,6 +181,10 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
     "recover_abort": begin
       recover_abort = new(env);
       return recover_abort;
+    end
+    "recover_failed": begin
+      recover_failed = new(env);
+      return recover_failed;
     end
     "recover_reset": begin
       recover_reset = new(env);

@@ -282,6 +282,127 @@ class ev_test_recover_errors extends ev_decode_test;
   endtask
 endclass
 
+// A shard that is bad but not marked: the tile that holds it fails its check,
+// so the RECOVER completes FAILED with only the earlier tiles written
+class ev_test_recover_failed extends ev_decode_test;
+  // Erased bytes from the failing tile on, as they stood before the job
+  protected byte unsigned kept[ev_job][longint unsigned];
+
+  function new(ev_env env);
+    super.new(env, "recover_failed", ev_pkg::OpRecover);
+    budget = 3_000_000;
+  endfunction
+
+  // Erases the listed shards and corrupts one symbol of an unmarked one
+  function ev_job failing_job(string job_name, int unsigned n, int unsigned lg_t,
+                              int unsigned bytes, int unsigned erased_count,
+                              int unsigned bad_shard, int unsigned bad_column);
+    ev_job job = stripe_job(job_name, ev_pkg::OpRecover, n, lg_t, bytes);
+    int unsigned chosen[$];
+    pick(0, n - 1, erased_count + 1, chosen);
+    foreach (chosen[i]) begin
+      if (chosen[i] == bad_shard) begin
+        chosen.delete(i);
+        break;
+      end
+    end
+    while (chosen.size() > erased_count) void'(chosen.pop_back());
+    erase_shards(job, chosen);
+    corrupt_symbol(job, bad_shard, bad_column);
+    return job;
+  endfunction
+
+  function void keep_tail(ev_job job, int unsigned first_column);
+    foreach (job.erased[i]) begin
+      if (!job.erased[i]) continue;
+      for (int unsigned b = 2 * first_column; b < job.shard_bytes; b++) begin
+        kept[job][job.shard_addr[i]+b] = mem.read_byte(job.shard_addr[i] + b);
+      end
+    end
+  endfunction
+
+  // Record, status array and unwritten tiles, from what the test planted
+  function void check_failed(ev_job job, bit data_written);
+    int unsigned changed = 0;
+    int unsigned wrong_codes = 0;
+    check_outcome(job, ev_pkg::CplFailed, data_written);
+    if (job.done && job.record.bad_count != job.erased_count()) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s bad-shard count %0d, %0d shards are marked",
+                       job.name,
+                       job.record.bad_count,
+                       job.erased_count()
+                       ));
+    end
+    if (job.done && job.record.error_index != ErrorIndexNone) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s error index 0x%0h on FAILED", job.name, job.record.error_index));
+    end
+    if (kept.exists(job)) begin
+      byte unsigned stored[longint unsigned] = kept[job];
+      foreach (stored[addr]) if (mem.read_byte(addr) != stored[addr]) changed++;
+    end
+    if (changed != 0) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s changed %0d bytes of its erased shards in or after the failing tile",
+                       job.name,
+                       changed
+                       ));
+    end
+    if (!job.status_enabled()) return;
+    for (int unsigned i = 0; i < job.n; i++) begin
+      byte unsigned wanted = job.erased[i] ? ev_pkg::ShardUnrecovered : ev_pkg::ShardOk;
+      if (mem.read_byte(job.status_addr + i) != wanted && wrong_codes++ < 4) begin
+        ev_tb_log::error(name, $sformatf(
+                         "%s status byte %0d is %0d, expected %0d",
+                         job.name,
+                         i,
+                         mem.read_byte(
+                             job.status_addr + i
+                         ),
+                         wanted
+                         ));
+      end
+    end
+  endfunction
+
+  virtual task body();
+    ev_job late;
+    ev_job early;
+    ev_job single;
+    ev_job after;
+    start_host();
+
+    // Tiles of 512 columns, four to a 4 KiB shard. The bad symbol sits in
+    // column 1,100 of tile 2, so tiles 0 and 1 are written.
+    late = failing_job("bad_in_tile2", 256, 6, 4096, 20, 40, 1100);
+    keep_tail(late, 1024);
+    host.submit(late, 0, 0);
+
+    // Parity shard bad in column 7, 63 of 64 erased: nothing written
+    early = failing_job("bad_in_tile0", 256, 6, 4096, 63, 230, 7);
+    keep_tail(early, 0);
+    host.submit(early, 0, 0);
+
+    // One tile, no status array
+    single = failing_job("one_tile", 16, 3, 64, 2, 3, 5);
+    single.flags = 0;
+    keep_tail(single, 0);
+    host.submit(single, 0, 0);
+
+    after = stripe_job("legal_after", ev_pkg::OpRecover, 32, 4, 512);
+    erase_random(after, 16, PlaceMixed);
+    host.submit(after, 0);
+    host.wait_done(budget);
+    if (!built) return;
+
+    check_failed(late, 1);
+    check_failed(early, 0);
+    check_failed(single, 0);
+    check_outcome(after, ev_pkg::CplOk);
+  endtask
+endclass
+
 // Abort while a tile is computed (nothing written) and while a tile is written
 class ev_test_recover_abort extends ev_decode_test;
   function new(ev_env env);

@@ -36,7 +36,7 @@ TB_TESTS = encode_perf encode_4096 encode_shapes encode_random unaligned_page ha
 	write_error fetch_error reset_traffic invalid_desc global_halt register_rules delta verify \
 	recover repair recover_perf
 TB_TESTS += recover_random recover_sizes recover_half_rate recover_invalid recover_errors \
-	recover_abort recover_reset recover_masked recover_refill delta_errors delta_stopped \
+	recover_failed recover_abort recover_reset recover_masked recover_refill delta_errors delta_stopped \
 	verify_bound repair_random repair_beyond repair_limit repair_prefetch repair_stop \
 	verify_random verify_stop verify_past_t one_parity
 TB_TESTS += power_idle_gating power_quiesce power_wake power_deny power_flush power_race \
