@@ -437,10 +437,9 @@ class ev_test_power_idle_gating extends ev_test_power_base;
         stall_bus(2, 300, rebuild, i != 0);
         env.wait_cycles($urandom_range(400, 50));
       end
-      ev_tb_log::info(name, $sformatf(
-                      "%0d of 6 stalls with writes and no read in flight before the RECOVER record",
-                      stalls
-                      ));
+      ev_tb_log::info(
+          name, $sformatf(
+          "%0d of 6 stalls with writes and no read in flight before the RECOVER record", stalls));
       wait_records(records + 1, 1_000_000);
       check_idle("after a RECOVER job with stalled channels");
       service_all(100_000, "stalled RECOVER job");

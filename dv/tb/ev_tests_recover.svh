@@ -295,8 +295,8 @@ class ev_test_recover_failed extends ev_decode_test;
 
   // Erases the listed shards and corrupts one symbol of an unmarked one
   function ev_job failing_job(string job_name, int unsigned n, int unsigned lg_t,
-                              int unsigned bytes, int unsigned erased_count,
-                              int unsigned bad_shard, int unsigned bad_column);
+                              int unsigned bytes, int unsigned erased_count, int unsigned bad_shard,
+                              int unsigned bad_column);
     ev_job job = stripe_job(job_name, ev_pkg::OpRecover, n, lg_t, bytes);
     int unsigned chosen[$];
     pick(0, n - 1, erased_count + 1, chosen);

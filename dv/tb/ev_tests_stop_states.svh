@@ -836,11 +836,9 @@ virtual class ev_stop_states_test extends ev_decode_test;
 
   function void check_minimum();
     if (targets_stopped < min_stopped) begin
-      ev_tb_log::error(name, $sformatf(
-                       "stopped in %0d states, fewer than the minimum of %0d",
-                       targets_stopped,
-                       min_stopped
-                       ));
+      ev_tb_log::error(
+          name, $sformatf(
+          "stopped in %0d states, fewer than the minimum of %0d", targets_stopped, min_stopped));
     end
   endfunction
 endclass

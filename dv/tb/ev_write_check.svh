@@ -285,9 +285,8 @@ class ev_write_check;
 
   // A transfer of a job that could not run: one seen before the latest has
   // ended, any other is queued behind the running one
-  protected function void report_not_running(string transfer, ev_job owner,
-                                             const ref ev_job live[$],
-                                             const ref ev_job candidates[$]);
+  protected function void report_not_running(
+      string transfer, ev_job owner, const ref ev_job live[$], const ref ev_job candidates[$]);
     ev_job last = latest(live);
     ev_job running = last;
     foreach (candidates[c]) if (busy(candidates[c])) running = candidates[c];
@@ -389,8 +388,8 @@ class ev_write_check;
 
     if (kind != WriteRecord && !can_run) begin
       report_not_running($sformatf(
-                         "write burst at 0x%0h (%0d beats) into %s", burst.ax.addr, length, where
-                         ), owner, live, candidates);
+                         "write burst at 0x%0h (%0d beats) into %s", burst.ax.addr, length, where),
+                         owner, live, candidates);
     end
 
     foreach (beats[b]) begin

@@ -152,8 +152,8 @@ module tb_selftest;
     manager.read(19, 64'h5_0001_0000, 1);
     repeat (20) @(posedge clk);
     manager.read(20, 64'h5_0001_1000, 1);
-    expect_write_flagged(probe, "queued job's input", "read burst at 0x500011000 (1 beats) of queued"
-                         );
+    expect_write_flagged(probe, "queued job's input",
+                         "read burst at 0x500011000 (1 beats) of queued");
     mem.read_latency_min = 2;
     mem.read_latency_max = 20;
 
