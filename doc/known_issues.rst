@@ -204,8 +204,8 @@ Weaknesses found by review
        the job control 5 cycles after the register write, and those states are over
        within 3 cycles of dispatch. The reset samples of ``stop_states_reset`` all fall
        before the job's first write, so tiles written before a reset are not exercised
-       there. In ``stop_states_recover`` the forward and backward Look, Act and Wait
-       states were not stopped, and in ``stop_states_repair`` ``CmpFwdLook`` was not.
+       there. In ``stop_states_recover`` and ``stop_states_repair`` ``CmpFwdLook`` is
+       reached but not stopped in, because the runner has left it by the stop pulse.
    * - Decode programs in the ev_seq unit testbench
      - The unit testbench ties off the ev_loc, ev_kes and ev_fix ports, so RECOVER,
        DELTA and REPAIR are tested at the top level only.
@@ -249,22 +249,26 @@ Weaknesses found by review
        an earlier tree (66 runs) and have not been rerun since the RTL changed.
    * - Write checks of the testbench
      - The write check takes each job's buffers from its descriptor and the running
-       job from the host interface's ordering. While no transfer is open, a write into
-       the job queued directly behind the last running one cannot be told apart from
-       that job's start, and is flagged only when the earlier job moves data again. No
-       top-level run plants an engine write into a queued job. The scoreboard's
+       job from the host interface's ordering, and holds reads to the same order.
+       While no transfer is open, a write into or a read of the job queued directly
+       behind the last running one cannot be told apart from that job's start, and is
+       flagged only when the earlier job moves data again. No top-level run plants an
+       engine write into, or a read of, a queued job. A read burst is flagged only
+       when one queued job may read all of its lines, so a burst that runs from a line
+       of the running job into a line of a queued one passes. The scoreboard's
        started flag, used for replaced slots and at the abort acknowledgement, still
        marks every job that reads a shared line.
    * - Checks the top-level tests do not make
-     - No read is checked against the dispatch order, so a read of a job still queued
-       behind the running one would pass. The stop-state tests pass however many
-       states they report as not reached, with no minimum. The power tests give up
-       their bus stall without an error after 400,000 cycles or when the job ends, so
-       a run in which the stall never happened still passes. The job model ignores the
-       result of its RECOVER column check, so it cannot predict a RECOVER that
-       completes FAILED, and no top-level test plants an unmarked bad shard in a
-       RECOVER. ``encode_perf`` and ``host_write_out`` print MISSED for a missed target
-       without failing, as the verification plan states.
+     - The stop-state tests fail below a minimum of states stopped in, which leaves
+       room for the one-cycle states that took a second try to be missed (see the
+       verification plan, Stop-state tests). ``power_idle_gating`` requires the first
+       of the RECOVER job's six stalls with writes and no read in flight, and lets the
+       other five go when the job ends first (all six came in the run of
+       ``make tb-test-power_idle_gating``). The minimum was shown to fire by
+       ``stop_states_delta`` run with ``+attempts=0``, which stops in no state. No
+       planted fault has shown the stall requirement firing. ``encode_perf`` and
+       ``host_write_out`` print MISSED for a missed target without failing, as the
+       verification plan states.
    * - Constant tables and flop arrays
      - ev_kes's s_r table (``Images`` in ev_kes_ctrl) is exactly 4,096 bits, the
        platform's memory limit, and the largest constant table that the memory check of

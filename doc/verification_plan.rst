@@ -48,7 +48,9 @@ failed. A run that crashes, times out or does not print that line fails.
        fields and the job's inputs from host memory, validates the descriptor,
        runs the stripe-level model (``ev_code`` for ENCODE, DELTA and RECOVER,
        ``ev_repair`` for VERIFY location and REPAIR), and predicts the record, the
-       status array and the value of every byte the job may write.
+       status array and the value of every byte the job may write. A RECOVER column
+       that fails its check makes the prediction FAILED, with the tiles before it
+       written and the erased shards UNRECOVERED.
    * - ``ev_clock_ctrl``
      - The clock controller and Q-channel requester of the system, with a monitor of
        the Q-channel and of everything that must hold still while the clock is
@@ -64,7 +66,7 @@ failed. A run that crashes, times out or does not print that line fails.
        tests. The buffers are taken from the descriptors. A job with a transfer open
        is the running one, a job seen before the latest one has ended, and at most
        two jobs without a record in memory have been dispatched, each queue's in ring
-       order (host interface, Ordering).
+       order (host interface, Ordering). Read bursts are held to the same order.
 
 Expected values are computed when a job is submitted, so a test submits a job that
 reads another job's output only after that job's record has been seen.
@@ -93,6 +95,14 @@ Checks made on every job
   strobed byte of the burst must lie inside it, so a burst that runs from one shard
   into the next, or a record write that spills into the next slot, fails even when
   the bytes themselves are right.
+* Every read burst that is not a descriptor fetch must be one that a job able to
+  run when its address is taken may read. Only descriptors are fetched ahead of
+  dispatch (host interface, Descriptor rings and Ordering), so a read of the
+  pointer list, a shard or the new data of a job that is still queued behind the
+  running one fails, and so does a read by a job after a later one has started. A
+  line that the running job may read as well proves nothing, and while no transfer
+  is open, a read by the job queued directly behind the last running one is taken
+  as that job's start.
 * The status array is written after the last shard write, and only with STATUS_EN.
 * A job stopped by an error or an abort may leave some outputs unwritten, but every
   byte that it did write must equal the predicted value, and nothing is written into
@@ -330,7 +340,11 @@ miss the first and repeat the second. They are on in every top-level test.
        exactly 64 cycles after the last cycle in which a unit was active and exactly
        64 cycles after the write response of the last record (the last active cycle),
        and stay low for 600, and QACTIVE must be low from 32 cycles on.
-       Prints the share of job cycles in which each enable was high.
+       Prints the share of job cycles in which each enable was high. A planned
+       stall that never comes fails the test: both stalls of the ENCODE job, the
+       read stall of the RECOVER job and the first of its six stalls with writes
+       and no read in flight, which its last write-out makes certain. The other
+       five may be missed when the job ends first, and the log gives how many came.
      -
    * - ``power_quiesce``
      - An idle block with one completion left unserviced, so that ``irq_o[2]`` is
@@ -417,8 +431,8 @@ random bytes, and bad shards are picked at random unless a row says otherwise.
 
 The scoreboard adds four checks for these jobs. A read of a shard marked erased is
 flagged, because the shard is no input of the job. The codeword check also runs on a
-FAILED REPAIR, over the tiles that the model says were written, and a write into a
-later tile is outside every live buffer. After a READ_ERROR or WRITE_ERROR that is not
+FAILED REPAIR or RECOVER, over the tiles that the model says were written, and a write
+into a later tile is outside every live buffer. After a READ_ERROR or WRITE_ERROR that is not
 on the pointer list, the status array must have been written, every erased or located
 shard must read UNRECOVERED, and a RECOVER record must carry the erased count. An
 ABORTED RECOVER carries the erased count, or zero when it stopped before its pointer
@@ -477,6 +491,18 @@ strobes.
        in tile 1 (index 70), DECERR on a parity shard in tile 0 (index 200), SLVERR
        on the write-out of erased shard 30 in tile 2 (WRITE_ERROR, index 30). Then a
        legal job.
+     -
+   * - ``recover_failed``
+     - One symbol of a shard that is not marked erased is changed, so its column
+       fails the check. (256, 192) with 4 KiB shards and 20 erased, data shard 40
+       bad in column 1,100 (tile 2): FAILED with DATA_WRITTEN, tiles 0 and 1
+       rebuilt. The same code with 63 erased and parity shard 230 bad in column 7:
+       FAILED without DATA_WRITTEN. (16, 8) with two erased and one bad symbol,
+       without STATUS_EN: FAILED, nothing written, no status array. Independently
+       of the model, the record carries the erased count and the error index
+       0xFFFF, every erased shard reads UNRECOVERED and every other shard OK, and
+       no byte of an erased shard changes from the failing tile on. Then a legal
+       job on the same queue.
      -
    * - ``recover_abort``
      - Far memory. (1024, 512) with 512 erased, one tile, aborted once every input
@@ -643,31 +669,50 @@ unchanged, and every written line must hold the model's bytes. The next job on t
 queue and a job on another queue must then complete correctly. A state in which the
 abort did not land is printed as ``NOT STOPPED`` and is not counted.
 
+Each test fails when it stops in fewer states than its minimum. The minimum is
+what a run on the current design stops in, less the states that may be missed
+without a fault. A state held for a single cycle that the run only hit on its second
+or third try may be missed, because a shift of one cycle between the copies puts
+the abort next to it. The ``MEASURE`` line of each test gives both counts. Run with
+``+attempts=0``, which leaves no try, ``stop_states_delta`` stops in no state and
+fails on its minimum.
+
 .. list-table::
    :header-rows: 1
-   :widths: 24 76
+   :widths: 24 56 20
 
    * - Test
      - States stopped in one run
+     - Minimum
    * - ``stop_states_encode``
      - All six ENCODE tile states, and ``StPointers``, ``StCount`` and ``StRun`` of
-       the job control.
+       the job control, each at the first try: 9 of the 15 aimed at. The other six
+       cannot be stopped in (see below).
+     - 9
    * - ``stop_states_delta``
-     - 7 of the 7 DELTA states.
+     - 7 of the 7 DELTA states, each at the first try.
+     - 7
    * - ``stop_states_verify``
-     - 13 of the 13 VERIFY states.
+     - 13 of the 13 VERIFY states. ``VerIdle`` (one cycle) took two tries.
+     - 12
    * - ``stop_states_recover``
-     - 6 of the 12 decode tile states. The forward and backward Look, Act and Wait
-       states were missed. RECOVER never enters the six solve states, because it has
-       no solve.
-   * - ``stop_states_repair``
      - 11 of the 12 decode tile states. ``CmpFwdLook`` was reached but missed in
-       three tries.
+       three tries, because the runner has moved on to ``CmpFwdAct`` by the stop
+       pulse. ``CmpIdle`` and ``CmpFwdWait`` (one cycle each) took two tries. RECOVER
+       never enters the six solve states, because it has no solve.
+     - 9
+   * - ``stop_states_repair``
+     - 11 of the 12 decode tile states, missed and retried as in
+       ``stop_states_recover``.
+     - 9
    * - ``stop_states_repair_solve``
-     - 6 of the 6 REPAIR solve states.
+     - 6 of the 6 REPAIR solve states. ``CmpSolve`` (one cycle) took two tries.
+     - 5
    * - ``stop_states_reset``
      - Reset with the memory in nine sampled states across the five job types, then
-       jobs on the same queue and on another queue.
+       jobs on the same queue and on another queue. The reset waits for its state,
+       so every sample is reached.
+     - 9
 
 An abort cannot be made to arrive in ``StDecode`` or ``StStart``, because it reaches
 the job control 5 cycles after the register write and those states are over within
@@ -1769,10 +1814,17 @@ queued job's shard and status array, and into the earlier job's shard, and the
 check fails unless exactly the six faulty ones are flagged.
 
 ``tb-selftest`` also runs the write check on the memory's own traffic around a running
-job and a queued job that read a common line. A write into the running job's shard
-passes, a write into the queued job's shard while the running job has a read open is
-flagged, and so is a write outside every buffer. With each of the four write checks
+job, a job queued on another ring that reads a line in common with it, and two jobs
+queued behind it on its own ring. A write into the running job's shard passes, a
+write into the queued job's shard while the running job has a read open is flagged,
+and so is a write outside every buffer. With each of the four write checks
 removed in turn from a copy of the testbench, ``tb-selftest`` failed.
+
+The same traffic plants two reads out of order: a read of the queued job's input
+while the running job has a read open, and a read of the input of the job two places
+behind the running one on its ring while no transfer is open. The check must flag
+each, once and with its own message. With the flag of such a read removed from a copy
+of the testbench, ``tb-selftest`` failed on both.
 
 That the top-level tests
 can fail on a design fault is shown by the mutant runs (``make mutants``), which
@@ -1790,11 +1842,12 @@ known-issues list.
 Not covered yet
 ---------------
 
-* The write check is shown to fire on made-up jobs in the self-test only (see Checks
-  of the testbench).
+* The write check and the read-order check are shown to fire on made-up jobs in the
+  self-test only (see Checks of the testbench).
 * The write check classifies a burst by its first strobed byte and does not require
   the strobes inside a shard to be contiguous. While no transfer is open, a write into
-  the job queued directly behind the last running one is taken as that job's start.
+  or a read of the job queued directly behind the last running one is taken as that
+  job's start.
 * Write-out beats per cycle are printed by ``host_write_bursts`` and have no target.
 
 * The power tests read the clock enables, not the gated clocks, so a clock gate
