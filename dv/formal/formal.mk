@@ -34,19 +34,24 @@ formal:
 	@echo "make formal: $(words $(FORMAL_TARGETS)) proof groups passed"
 
 # The proofs that CI runs: every task of make formal, each its own make target, so that
-# make -j runs them side by side, and -k so that every task reports. The long tasks are
-# named first so that they start first and the short ones fill in around them.
+# make -j runs them side by side, and -k so that every task reports. A fragment adds its
+# CI targets to FORMAL_CI_TARGETS, which name a task bounded in CI where make formal runs
+# it without a bound or deeper. The long tasks are named first so that they start first
+# and the short ones fill in around them.
 FORMAL_CI_JOBS ?= 8
-FORMAL_CI_FIRST = formal-ring-bmc_q3_r2 formal-ring-bmc_q2_r4 \
-	formal-ring-pdr_q2_r2_dispatch_enabled formal-ring-pdr_q2_r2_dispatch_entry \
-	formal-ring-pdr_q2_r2_abort_forward formal-wdma-bmc formal-ring-bmc_q2_r2 \
-	formal-ring-pdr_q2_r2_dispatch_slot formal-ring-pdr_q2_r2_record_owner formal-wdma-data
+FORMAL_CI_TARGETS += formal-bank-map
+FORMAL_CI_FIRST = formal-ring-pdr_q2_r2_record_order formal-ring-bmc_q2_r4_ci \
+	formal-ring-bmc_q2_r2 formal-ring-pdr_q2_r2_ack_clean formal-ring-pdr_q2_r2_fetch_enabled \
+	formal-ring-pdr_q2_r2_abort_owner formal-ring-pdr_q2_r2_dispatch_enabled \
+	formal-ring-cover_q2_r2 formal-ring-pdr_q2_r2_record_owner \
+	formal-ring-pdr_q2_r2_abort_forward formal-ring-pdr_q2_r2_dispatch_entry \
+	formal-wdma-bmc formal-ring-bmc_q3_r2 formal-wdma-data
 
 .PHONY: formal-ci
 formal-ci:
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j$(FORMAL_CI_JOBS) $(FORMAL_CI_FIRST) $(FORMAL_TARGETS) || exit 1; \
-	echo "make formal-ci: every task of make formal passed in $$(( $$(date +%s) - start )) s" \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_CI_JOBS) $(FORMAL_CI_FIRST) $(FORMAL_CI_TARGETS) || exit 1; \
+	echo "make formal-ci: every task passed in $$(( $$(date +%s) - start )) s" \
 		"with $(FORMAL_CI_JOBS) jobs, load $$(cut -d' ' -f1-3 /proc/loadavg)"
 
 # Bank map: all tasks must report PASS, an error or unknown result fails the target

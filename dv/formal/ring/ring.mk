@@ -20,7 +20,11 @@ RING_PDR_TASKS = $(foreach size,$(RING_PDR_SIZES),$(addprefix pdr_$(size)_,$(RIN
 RING_BMC_TASKS = bmc_q2_r2 bmc_q3_r2 bmc_q2_r4
 RING_COVER_TASKS = cover_q2_r2 cover_q2_r4
 RING_TASKS = $(RING_PDR_TASKS) $(RING_BMC_TASKS) $(RING_COVER_TASKS)
-RING_TASK_RUNS = $(addprefix formal-ring-,$(RING_TASKS) quick_q2_r2 quick_q2_r2_reset1)
+
+# formal-ci runs bmc_q2_r4 to 36 cycles, the depth at which cover_q2_r4 reaches a job
+# beside a record, and every other task as make formal does
+RING_CI_TASKS = $(patsubst bmc_q2_r4,bmc_q2_r4_ci,$(RING_TASKS))
+RING_TASK_RUNS = $(addprefix formal-ring-,$(RING_TASKS) bmc_q2_r4_ci quick_q2_r2 quick_q2_r2_reset1)
 # CPU-time limit of each task, as in formal_task
 # Process time grows with the load: record_order took 180 s on one loaded run and 833 s
 # inside a make ci on eight cores, so the limit leaves room for that
@@ -40,12 +44,16 @@ RING_SIM_TIMEOUT = 300
 RING_SIM_RUNS = $(addprefix ring-sva-,$(RING_SIMS))
 
 FORMAL_TARGETS += formal-ring
+FORMAL_CI_TARGETS += formal-ring-ci
 TEST_TARGETS += ring-sva formal-ring-quick
 
-.PHONY: formal-ring formal-ring-quick ring-sva $(RING_TASK_RUNS) $(RING_SIM_RUNS)
+.PHONY: formal-ring formal-ring-ci formal-ring-quick ring-sva $(RING_TASK_RUNS) $(RING_SIM_RUNS)
 
 formal-ring: $(addprefix formal-ring-,$(RING_TASKS))
 	@echo "formal-ring: all $(words $(RING_TASKS)) tasks passed"
+
+formal-ring-ci: $(addprefix formal-ring-,$(RING_CI_TASKS))
+	@echo "formal-ring-ci: all $(words $(RING_CI_TASKS)) tasks passed"
 
 formal-ring-quick: formal-ring-quick_q2_r2 formal-ring-quick_q2_r2_reset1
 

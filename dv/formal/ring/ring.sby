@@ -10,7 +10,8 @@
 # abort and entry lemmas, and record_owner, dispatch_enabled, fetch_enabled and
 # abort_forward all of them. bmc_q2_r2_abort_owner and bmc_q2_r2_dispatch_entry check
 # the two properties alone to depth 46, where cover_q2_r2 reaches its last cover; they
-# are not in make formal.
+# are not in make formal. bmc_q2_r4_ci is bmc_q2_r4 at 36 cycles, where cover_q2_r4
+# reaches its cover, and runs in make formal-ci in its place.
 [tasks]
 pdr_q2_r2_record_order q2 r2 pdr record_order
 pdr_q2_r2_record_single q2 r2 pdr record_single
@@ -75,6 +76,7 @@ pdr_q2_r4_cpl_stable q2 r4 pdr cpl_stable
 bmc_q2_r2 q2 r2 bmc
 bmc_q3_r2 q3 r2 bmc
 bmc_q2_r4 q2 r4 bmc
+bmc_q2_r4_ci q2 r4 bmc
 bmc_q2_r2_abort_owner q2 r2 bmc abort_owner
 bmc_q2_r2_dispatch_entry q2 r2 bmc dispatch_entry
 cover_q2_r2 q2 r2 cover
@@ -90,6 +92,7 @@ cover: vcd off
 bmc_q2_r2: depth 32
 bmc_q3_r2: depth 24
 bmc_q2_r4: depth 40
+bmc_q2_r4_ci: depth 36
 bmc_q2_r2_abort_owner: depth 46
 bmc_q2_r2_dispatch_entry: depth 46
 cover_q2_r2: depth 46

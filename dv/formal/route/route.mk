@@ -6,6 +6,7 @@ ROUTE_TASKS = prove cover
 ROUTE_LIMIT = 300
 
 FORMAL_TARGETS += formal-route
+FORMAL_CI_TARGETS += formal-route
 .PHONY: formal-route $(addprefix formal-route-,$(ROUTE_TASKS))
 
 formal-route: $(addprefix formal-route-,$(ROUTE_TASKS))

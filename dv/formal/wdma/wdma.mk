@@ -7,6 +7,7 @@ WDMA_FORMAL_LIMIT = 900
 WDMA_FORMAL_RTL = $(filter-out +%,$(shell cat rtl/wdma/ev_wdma.f))
 
 FORMAL_TARGETS += formal-wdma
+FORMAL_CI_TARGETS += formal-wdma
 .PHONY: formal-wdma $(addprefix formal-wdma-,$(WDMA_FORMAL_TASKS))
 
 formal-wdma: $(addprefix formal-wdma-,$(WDMA_FORMAL_TASKS))
