@@ -210,20 +210,37 @@ Weaknesses found by review
      - The unit testbench ties off the ev_loc, ev_kes and ev_fix ports, so RECOVER,
        DELTA and REPAIR are tested at the top level only.
    * - Formal proofs in CI
-     - Every task of ``make formal`` now runs in ``make formal-ci``. The ring tasks
-       ``abort_owner``, ``dispatch_entry``, ``record_owner``, ``dispatch_enabled``,
-       ``fetch_enabled`` and ``abort_forward`` are unbounded only together with lemma
-       assertions on ev_csr's internal state, which are proved in the same task. The
-       ev_wdma proof is bounded (20 cycles, and 13 for the record data). In the one run
-       of all 31 targets, on a loaded machine, ``record_owner``, ``dispatch_enabled``,
-       ``fetch_enabled``, ``bmc_q2_r2`` and ``bmc_q2_r4`` were cut by the wall clock.
-       All five passed in the ``make formal-ci`` of one ``make ci``, where every task of
-       ``make formal`` passed in 1,636 s with 8 jobs beside the tests (load 11 to 14),
-       longer than the aim of about 15 minutes. ``record_order`` took 833 s of process
-       time there against 180 s in the earlier run, so the CPU limit is now 1,800 s per
-       task and 3,600 s for the two deepest BMC tasks. The wall time of
-       ``make formal-ci`` on an idle machine has not been measured. From the process
-       times of the tasks we estimate 7 to 8 minutes at 8 jobs.
+     - Every task of ``make formal`` runs in ``make formal-ci``, and only ``bmc_q2_r4``
+       is bounded shorter there (36 cycles, the depth of ``cover_q2_r4``, instead of
+       40). The ring tasks ``abort_owner``, ``dispatch_entry``, ``record_owner``,
+       ``dispatch_enabled``, ``fetch_enabled`` and ``abort_forward`` are unbounded only
+       together with lemma assertions on ev_csr's internal state, which are proved in
+       the same task. The ev_wdma proof is bounded (20 cycles, and 13 for the record
+       data). In the ``make formal-ci`` of the last ``make ci`` every task passed in
+       1,873 s with 8 jobs beside the tests (load 8 to 10), against the aim of about 15
+       minutes. ``record_order`` alone took 1,568 s there (1,167 s of process time), and
+       it started only after ten other tasks, so it now starts first. A run of
+       ``make formal-ci`` on its own, at nice 10 while other work kept the load average
+       at 14 to 37, passed every task but ``fetch_enabled`` within 57 minutes,
+       ``record_order`` in 204 s of process time. ``fetch_enabled``, 333 s of process
+       time in ``make ci``, was still open there after about 15 minutes of process time
+       and was stopped, so the time of ``make formal-ci`` with this change has not been
+       measured, and the aim has not been shown to be met. The process time of one task
+       changes a lot from run to run (``record_order`` 180, 833, 1,167 and 204 s,
+       ``abort_owner`` 256 and 25 s), and we do not know why. Lemmas that tie ev_csr's
+       head and dispatched slot to the harness's next record index held to 20 cycles and
+       in the q2_r2 run of ``make ring-sva``, but abc pdr had not closed
+       ``record_order`` with them after 2 to 4 minutes of process time in four tries, so
+       they were left out. A bounded ``record_order`` at 46 cycles, the depth of its
+       covers, had reached cycle 30 after 16 minutes at a load of 30 to 40, so bounding
+       it would not be cheaper.
+   * - smtbmc with yices on the ring harness
+     - ``quick_q2_r2`` run with smtbmc yices instead of bitwuzla reported a failure of
+       ``record_slot`` at step 19, on a trace where the record address has bit 39 set
+       while the completion ring base and ``CQ_PROD`` are zero, which ev_csr cannot
+       produce. The same task passes with bitwuzla. The harness had two extra lemma
+       assertions in that run. ``formal-wdma-cover`` and ``formal-bank-map`` use yices,
+       and this has not been followed up.
    * - ev_wdma stop proof
      - Bounded at 20 cycles (abc bmc3), and the record-data check at 13, because abc
        pdr had not decided it after 900 s. It tells a record write from a data write by

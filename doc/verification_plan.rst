@@ -1442,9 +1442,12 @@ and keep completion records running. It fails unless the checker's watch starts 
 record is answered after the acknowledgement.
 
 ``make formal`` runs every task below, and ``make formal-ci``, which is part of
-``make ci``, runs every task of ``make formal`` too. There each task is a make target
+``make ci``, runs every task of ``make formal`` too, with one bounded shorter. There
+``bmc_q2_r4`` becomes ``bmc_q2_r4_ci``, the same check at 36 cycles instead of 40,
+which is the depth of ``cover_q2_r4`` and reaches a job beside a record (cycle 33).
+``make formal`` keeps the 40 cycles. In ``make formal-ci`` each task is a make target
 of its own, run with ``make -k -j$(FORMAL_CI_JOBS)`` (8 by default) and the longest
-tasks first. The limit of a task is CPU time per process (``ulimit -t``), so that a
+tasks first, ``record_order`` leading. The limit of a task is CPU time per process (``ulimit -t``), so that a
 shared machine does not turn a slow run into a failure, and the wall clock is cut at
 ``FORMAL_WALL_FACTOR`` times the limit (3 by default). A task passes only when
 SymbiYosys reports PASS within these limits. A failed, unknown or timed-out task fails
@@ -1465,8 +1468,9 @@ the target. Depths count clock cycles from the start of reset.
    * - ``formal-ring``
      - ev_csr with models of the host, ev_rdma, ev_seq and ev_wdma
      - 20 ``pdr_q2_r2`` proofs (abc pdr, unbounded), ``bmc_q2_r2`` (smtbmc bitwuzla, 32),
-       ``bmc_q2_r4`` (40), ``bmc_q3_r2`` (24), ``cover_q2_r2`` (46), ``cover_q2_r4`` (36)
-     - 900 s
+       ``bmc_q2_r4`` (40, and 36 in ``make formal-ci``), ``bmc_q3_r2`` (24),
+       ``cover_q2_r2`` (46), ``cover_q2_r4`` (36)
+     - 1,800 s, 3,600 s for ``bmc_q2_r2`` and ``bmc_q2_r4``
    * - ``formal-route``
      - ev_seq_route, three owners offering at once, 4-bit payloads
      - ``prove`` (abc pdr, unbounded), ``cover`` (smtbmc, 12)
@@ -1575,151 +1579,191 @@ outside a bounded proof, and the record's data is checked to 13 cycles.
 Results
 ~~~~~~~
 
-The figures come from one run of all 31 targets, three at a time, on the shared
-machine at a load average of 21 to 24, so the wall-clock times are longer than on an
-idle machine. That run still cut every task at 900 s of wall clock, and the five tasks
-that it cut are given with their rerun under the CPU limit. Times are wall clock and
-process time in seconds. The ``pdr_q2_r2`` tasks are unbounded.
+Both runs below are ``make formal-ci`` on the shared machine, with the RTL and the proof
+harnesses of this revision. The first is the one inside the last ``make ci``, from
+before ``bmc_q2_r4_ci`` was added, so it ran ``bmc_q2_r4`` to 40 cycles as
+``make formal`` does. Every task passed there in 1,873 s with 8 jobs beside the tests,
+at a load average of 8 to 10. The second ran on its own with 8 jobs at nice 10, starting
+at a load average of 29 from other work, so each task got about a tenth of a core at
+first and its wall-clock times are up to ten times its process times. Every task but
+``fetch_enabled`` had passed after 57 minutes, and ``fetch_enabled`` was still open
+then, after about 15 minutes of process time, and was stopped, so this run gives no time
+for the whole target. Times are wall clock and process time in seconds. The
+``pdr_q2_r2`` tasks are unbounded.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 18 14 42
+   :widths: 24 16 12 24 24
 
    * - Task
      - Engine
-     - Bound
-     - Result (wall s / process s)
-   * - ``record_single``
-     - abc pdr
-     - none
-     - PASS (44 / 18)
-   * - ``dispatch_single``
-     - abc pdr
-     - none
-     - PASS (70 / 28)
+     - Depth
+     - In ``make ci``
+     - On its own
    * - ``record_order``
      - abc pdr
      - none
-     - PASS (483 / 180)
-   * - ``record_due``
+     - PASS (1,568 / 1,167)
+     - PASS (2,071 / 204)
+   * - ``record_single``
      - abc pdr
      - none
-     - PASS (46 / 18)
-   * - ``end_taken``
-     - abc pdr
-     - none
-     - PASS (41 / 17)
-   * - ``fetch_single``
-     - abc pdr
-     - none
-     - PASS (188 / 73)
+     - PASS (53 / 30)
+     - PASS (105 / 26)
    * - ``dispatch_entry``
      - abc pdr
      - none
-     - PASS (851 / 247)
-   * - ``record_slot``
+     - PASS (296 / 152)
+     - PASS (977 / 183)
+   * - ``dispatch_single``
      - abc pdr
      - none
-     - PASS (187 / 75)
-   * - ``dispatch_slot``
-     - abc pdr
-     - none
-     - PASS (188 / 68)
-   * - ``ack_clean``
-     - abc pdr
-     - none
-     - PASS (349 / 141)
-   * - ``ack_expected``
-     - abc pdr
-     - none
-     - PASS (98 / 39)
-   * - ``abort_forward``
-     - abc pdr
-     - none
-     - PASS (410 / 135)
-   * - ``abort_owner``
-     - abc pdr
-     - none
-     - PASS (624 / 245)
-   * - ``abort_held``
-     - abc pdr
-     - none
-     - PASS (40 / 17)
-   * - ``fetch_stable``
-     - abc pdr
-     - none
-     - PASS (41 / 18)
-   * - ``job_stable``
-     - abc pdr
-     - none
-     - PASS (63 / 27)
-   * - ``cpl_stable``
-     - abc pdr
-     - none
-     - PASS (38 / 18)
+     - PASS (71 / 38)
+     - PASS (63 / 18)
    * - ``record_owner``
      - abc pdr
      - none
-     - Cut at 900 s of wall clock (passed in an earlier run, 359 / 190). In
-       ``make formal-ci`` within a ``make ci``: PASS (541 / 269)
+     - PASS (428 / 225)
+     - PASS (2,820 / 411)
+   * - ``record_due``
+     - abc pdr
+     - none
+     - PASS (31 / 18)
+     - PASS (49 / 14)
+   * - ``end_taken``
+     - abc pdr
+     - none
+     - PASS (29 / 17)
+     - PASS (57 / 14)
+   * - ``fetch_single``
+     - abc pdr
+     - none
+     - PASS (133 / 71)
+     - PASS (142 / 33)
+   * - ``dispatch_slot``
+     - abc pdr
+     - none
+     - PASS (134 / 71)
+     - PASS (351 / 112)
+   * - ``record_slot``
+     - abc pdr
+     - none
+     - PASS (93 / 50)
+     - PASS (195 / 54)
    * - ``dispatch_enabled``
      - abc pdr
      - none
-     - Cut at 900 s of wall clock (passed in an earlier run, 696 / 260). In
-       ``make formal-ci`` within a ``make ci``: PASS (467 / 227)
+     - PASS (474 / 251)
+     - PASS (2,093 / 206)
    * - ``fetch_enabled``
      - abc pdr
      - none
-     - Cut at 900 s of wall clock (passed in an earlier run, 216 / 136). In
-       ``make formal-ci`` within a ``make ci``: PASS (578 / 308)
-   * - ``bmc_q3_r2``
-     - smtbmc bitwuzla
-     - 24 cycles
-     - PASS (211 / 91)
+     - PASS (617 / 333)
+     - Open after about 900 s of process time, stopped
+   * - ``ack_clean``
+     - abc pdr
+     - none
+     - PASS (688 / 400)
+     - PASS (1,579 / 151)
+   * - ``ack_expected``
+     - abc pdr
+     - none
+     - PASS (104 / 57)
+     - PASS (70 / 23)
+   * - ``abort_forward``
+     - abc pdr
+     - none
+     - PASS (343 / 182)
+     - PASS (1,303 / 209)
+   * - ``abort_owner``
+     - abc pdr
+     - none
+     - PASS (477 / 256)
+     - PASS (264 / 25)
+   * - ``abort_held``
+     - abc pdr
+     - none
+     - PASS (24 / 14)
+     - PASS (39 / 13)
+   * - ``fetch_stable``
+     - abc pdr
+     - none
+     - PASS (32 / 18)
+     - PASS (38 / 14)
+   * - ``job_stable``
+     - abc pdr
+     - none
+     - PASS (52 / 29)
+     - PASS (56 / 20)
+   * - ``cpl_stable``
+     - abc pdr
+     - none
+     - PASS (32 / 19)
+     - PASS (40 / 13)
    * - ``bmc_q2_r2``
      - smtbmc bitwuzla
-     - 32 cycles
-     - Cut at 900 s of wall clock at step 30. In ``make formal-ci`` within a
-       ``make ci``: PASS (942 / 469)
+     - 32
+     - PASS (903 / 466)
+     - PASS (2,964 / 388)
    * - ``bmc_q2_r4``
      - smtbmc bitwuzla
-     - 40 cycles
-     - Cut at 900 s of wall clock at step 37. In ``make formal-ci`` within a
-       ``make ci``: PASS (1,258 / 663)
+     - 40, 36 in CI
+     - PASS (1,161 / 639)
+     - PASS (1,959 / 196)
+   * - ``bmc_q3_r2``
+     - smtbmc bitwuzla
+     - 24
+     - PASS (166 / 87)
+     - PASS (459 / 79)
    * - ``cover_q2_r2``
      - smtbmc bitwuzla
-     - 46 cycles
-     - PASS (427 / 198)
+     - 46
+     - PASS (412 / 235)
+     - PASS (1,983 / 202)
    * - ``cover_q2_r4``
      - smtbmc bitwuzla
-     - 36 cycles
-     - PASS (68 / 32)
-   * - ``formal-bank-map``
-     - smtbmc yices
-     - none
-     - 10 of 10 tasks PASS (eight proofs, two covers)
+     - 36
+     - PASS (77 / 44)
+     - PASS (88 / 32)
    * - ``formal-route-prove``
      - abc pdr
      - none
-     - PASS
+     - PASS (1 / 0)
+     - PASS (1 / 0)
    * - ``formal-route-cover``
      - smtbmc bitwuzla
-     - 12 cycles
-     - PASS. All three owners offering as the port takes a pass, a locator pass with
-       the other two offering, and an ev_kes pass ending while ev_loc offers.
+     - 12
+     - PASS (1 / 0)
+     - PASS (1 / 0)
    * - ``formal-wdma-bmc``
      - abc bmc3
-     - 20 cycles
-     - PASS (288 / 98)
+     - 20
+     - PASS (189 / 104)
+     - PASS (549 / 93)
    * - ``formal-wdma-data``
      - abc bmc3
-     - 13 cycles
-     - PASS (254 / 97)
+     - 13
+     - PASS (142 / 84)
+     - PASS (396 / 71)
    * - ``formal-wdma-cover``
      - smtbmc yices
-     - 20 cycles
-     - PASS (82 / 43). The answer to a record taken after the acknowledgement is
-       reached at step 9.
+     - 20
+     - PASS (125 / 72)
+     - PASS (108 / 51)
+   * - ``formal-bank-map``
+     - smtbmc yices
+     - none
+     - 10 of 10 tasks PASS
+     - 10 of 10 tasks PASS
+
+``bmc_q2_r4_ci`` run alone (niced, beside two other proofs at a load average of about
+30, with two more lemma assertions in the harness than it has now) passed in 656 s, 186
+s of it process time, against 639 s of process time for ``bmc_q2_r4`` at 40 cycles in
+``make ci``. Process times change a lot between runs (``record_order`` 1,167 s and 204
+s, ``abort_owner`` 256 s and 25 s), and we do not know why. ``formal-route-cover``
+reaches all three owners offering as the port takes a pass, a locator pass with the
+other two offering, and an ev_kes pass ending while ev_loc offers. ``formal-wdma-cover``
+reaches the answer to a record taken after the acknowledgement at step 9.
 
 abc pdr did not decide the ev_wdma properties in 900 s (frame 10), so they stay
 bounded. A first run of ``record_answered`` failed at 16 cycles because a data write
