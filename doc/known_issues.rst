@@ -221,19 +221,16 @@ Weaknesses found by review
        minutes. ``record_order`` alone took 1,568 s there (1,167 s of process time), and
        it started only after ten other tasks, so it now starts first. A run of
        ``make formal-ci`` on its own, at nice 10 while other work kept the load average
-       at 14 to 37, passed every task but ``fetch_enabled`` within 57 minutes,
-       ``record_order`` in 204 s of process time. ``fetch_enabled``, 333 s of process
-       time in ``make ci``, was still open there after about 15 minutes of process time
-       and was stopped, so the time of ``make formal-ci`` with this change has not been
-       measured, and the aim has not been shown to be met. The process time of one task
-       changes a lot from run to run (``record_order`` 180, 833, 1,167 and 204 s,
-       ``abort_owner`` 256 and 25 s), and we do not know why. Lemmas that tie ev_csr's
-       head and dispatched slot to the harness's next record index held to 20 cycles and
-       in the q2_r2 run of ``make ring-sva``, but abc pdr had not closed
-       ``record_order`` with them after 2 to 4 minutes of process time in four tries, so
-       they were left out. A bounded ``record_order`` at 46 cycles, the depth of its
-       covers, had reached cycle 30 after 16 minutes at a load of 30 to 40, so bounding
-       it would not be cheaper.
+       at 14 to 37, passed every task in 3,889 s with 8 jobs, ``record_order`` in 204 s
+       of process time but ``fetch_enabled`` in 1,209 s (333 s in ``make ci``), so the
+       aim has not been shown to be met. The process time of one task changes a lot from
+       run to run (``record_order`` 180, 833, 1,167 and 204 s, ``abort_owner`` 256 and
+       25 s), and we do not know why. Lemmas that tie ev_csr's head and dispatched slot
+       to the harness's next record index held to 20 cycles and in the q2_r2 run of
+       ``make ring-sva``, but abc pdr had not closed ``record_order`` with them after 2
+       to 4 minutes of process time in four tries, so they were left out. A bounded
+       ``record_order`` at 46 cycles, the depth of its covers, had reached cycle 30
+       after 16 minutes at a load of 30 to 40, so bounding it would not be cheaper.
    * - smtbmc with yices on the ring harness
      - ``quick_q2_r2`` run with smtbmc yices instead of bitwuzla reported a failure of
        ``record_slot`` at step 19, on a trace where the record address has bit 39 set

@@ -1585,11 +1585,10 @@ before ``bmc_q2_r4_ci`` was added, so it ran ``bmc_q2_r4`` to 40 cycles as
 ``make formal`` does. Every task passed there in 1,873 s with 8 jobs beside the tests,
 at a load average of 8 to 10. The second ran on its own with 8 jobs at nice 10, starting
 at a load average of 29 from other work, so each task got about a tenth of a core at
-first and its wall-clock times are up to ten times its process times. Every task but
-``fetch_enabled`` had passed after 57 minutes, and ``fetch_enabled`` was still open
-then, after about 15 minutes of process time, and was stopped, so this run gives no time
-for the whole target. Times are wall clock and process time in seconds. The
-``pdr_q2_r2`` tasks are unbounded.
+first and its wall-clock times are up to ten times its process times. Every task passed
+in 3,889 s (load 17.5, 17.1 and 20.1 at the end), the last being ``fetch_enabled`` at
+1,209 s of process time against 333 s in ``make ci``. Times are wall clock and process
+time in seconds. The ``pdr_q2_r2`` tasks are unbounded.
 
 .. list-table::
    :header-rows: 1
@@ -1659,7 +1658,7 @@ for the whole target. Times are wall clock and process time in seconds. The
      - abc pdr
      - none
      - PASS (617 / 333)
-     - Open after about 900 s of process time, stopped
+     - PASS (3,886 / 1,209)
    * - ``ack_clean``
      - abc pdr
      - none
