@@ -23,9 +23,10 @@ Features not built
        1,317 violations left (1,760 after the first), to leave the machine to
        ``twid``. Its best figures are from global route, with estimated parasitics at
        the slow corner: setup +718 ps and hold +23 ps. No other part was started, so
-       ``make pnr`` has not run as a whole and the parts are not assembled. Eight parts
-       fail setup after synthesis on paths through the part (see Paths through a
-       part) and cannot pass as they are cut. Every part synthesized on ``b0e5b16`` is
+       ``make pnr`` has not run as a whole and the parts are not assembled. ``seq`` fails
+       setup after synthesis on two paths through its buffer port (see Paths through
+       a part) and cannot pass as it is cut. The seven other parts that failed on
+       ``b0e5b16`` in the same way now meet setup after synthesis. Every part synthesized on ``b0e5b16`` is
        at or below about 40,000 cells, ``wdma`` at 40,185 with its issue stage cut out
        as ``wdma_issue``. ``spad``, ``loc_store`` and the top part were not synthesized
        on this RTL. The hold side of a cut is not budgeted: every cut input assumes

@@ -21,7 +21,7 @@ shards, n - k a power of two and k/n of at least 0.5.
 | Feature | State |
 | --- | --- |
 | ENCODE, doorbell to completion, default build (m = 16, 16 lanes, n up to 4,096) | built, tested at the top level |
-| RECOVER (erasures, up to n - k) | built, tested at the top level (random erasure sets, all parity erased, exactly n - k, errors, abort, reset) |
+| RECOVER (erasures, up to n - k) | built, tested at the top level (random erasure sets, all parity erased, exactly n - k, errors, an unmarked bad shard that makes it FAILED, abort, reset) |
 | DELTA (parity update after one shard is rewritten) | built, tested at the top level |
 | REPAIR (errors and erasures, n - k up to 256) | built, tested at the top level (within and beyond the bound, solve limit, abort and reset in a solve) |
 | VERIFY (syndromes, suspects located per failing column, n - k above 256 from the top 256 syndromes) | built, tested at the top level (clean stripes, bad shards within and beyond the bound, a solve that would take the suspects past n - k, abort in a solve); JOBS reads 0x3E |
@@ -47,8 +47,8 @@ The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 | Small-job throughput: ENCODE (16, 8), 64-byte shards, rung back to back | reported, no target | 4.34 jobs per 1,000 cycles on one queue and 4.35 on eight queues with near memory (2 to 12 cycles); 0.59 and 0.59 with memory latency 300 to 400 cycles | `make tb-test-host_small_jobs` |
 | Parity write-out of ENCODE (1024, 960), 4 KiB shards | reported, no target | one 32-beat burst per tile row (mean 32.00 beats); 0.356 write beats per cycle during write-out | `make tb-test-host_write_bursts` |
 | Line and branch coverage of the unit and top-level tests | 90 % per unit and for the whole block, every cover point hit | whole block 97.0 % of lines and 97.4 % of branches, every unit at 92.6 % or more; 62 of 63 cover points hit (`invalid_lg_n_c` cannot be reached in the default build); from the 269 runs of one `.ci/run` | `make coverage` |
-| Clock, full-size design after synthesis, ASAP7 | 360 MHz | met: 827,244 cells, 80,163 flops, 1,664 macros, 410,833 um2; +767.8 ps worst setup slack at the slow corner (+1,029.9 ps register to register), +1.4 ps worst hold slack at the fast corner after the pre-placement hold repair, ideal clock and no wire model, no slew or capacitance violation | `make synth` |
-| Layout through the OpenROAD flow | every part routed, no DRC, no negative slack at both corners | one of 23 parts routed and passing: twid, 4,932 cells, no DRC error, no unrouted net, +921 ps setup and +50 ps hold worst over both corners; fix stopped in detailed routing (+718 ps setup and +23 ps hold after global route); the other 21 parts not run; eleven paths that pass through a part with logic and no flop fail after synthesis by 204 to 799 ps (see the known-issues list) | `make pnr`, `make pnr-part-twid`, `make pnr-report` |
+| Clock, full-size design after synthesis, ASAP7 | 360 MHz | met on `d93955c`, before the registers added at the layout cuts: 827,244 cells, 80,163 flops, 1,664 macros, 410,833 um2; +767.8 ps worst setup slack at the slow corner (+1,029.9 ps register to register), +1.4 ps worst hold slack at the fast corner after the pre-placement hold repair, ideal clock and no wire model, no slew or capacitance violation | `make synth` |
+| Layout through the OpenROAD flow | every part routed, no DRC, no negative slack at both corners | one of 23 parts routed and passing: twid, 4,932 cells, no DRC error, no unrouted net, +921 ps setup and +50 ps hold worst over both corners; fix stopped in detailed routing (+718 ps setup and +23 ps hold after global route); the other 21 parts not run; of the paths that passed through a part with logic and no flop, those of seven parts now have a flop at the cut and their parts meet setup after synthesis, and two on ev_seq's buffer port still fail by 352 and 387 ps (see the known-issues list) | `make pnr`, `make pnr-part-twid`, `make pnr-report` |
 | Gate-level checks of the synthesized netlist | one ENCODE and one RECOVER top-level test pass; every control output known in the first cycle after reset, starting from X | layout build's netlist only (`make synth-layout`, 383,540 cells): both tests pass (23,255 and 34,772 cycles, one seed each), every control output is known in each of the 32 cycles after reset, and the check fails on a copy with the reset of the `aw_valid` flop removed. The full-size netlist of `make synth` (811,544 cells) has not been simulated: its Verilator build was not tried (the layout build's took 22 minutes at under half the size), and its reset check was not started because the machine was too loaded | `make gate GATE_BUILD=layout` (`gate-test-half_rate`, `gate-test-recover_random`, `gate-reset`, `gate-reset-selftest`) |
 
 The synthesis figures use an ideal clock and no wire model (see Implementation on
@@ -74,7 +74,7 @@ block. The register header for software is `sw/ev_regs.h`. The specification is 
 | `make -j8 mutants` | deliberate one-line RTL faults (test bugs planted in a copy of the tree), each run against the test that must catch it |
 | `make coverage` | runs `make test` with line, branch and cover-point collection and reports each unit and the whole block against 90 %; a shortfall fails unless `dv/cov/known_shortfalls.txt` lists it |
 | `make formal` | every SymbiYosys proof: bank map, ev_seq_route ownership, the ev_wdma stop proof (bounded at 20 cycles, record data at 13) and its cover, and every ring task |
-| `make formal-ci` | the same proofs, eight at a time with the longest first, each with a CPU-time limit; a failed, undecided or timed-out task fails it |
+| `make formal-ci` | the same proofs, with `bmc_q2_r4` bounded at 36 cycles instead of 40, eight at a time with the longest first, each with a CPU-time limit; a failed, undecided or timed-out task fails it |
 | `make sweep` | top-level ENCODE, DELTA, VERIFY, RECOVER, REPAIR and descriptor validation on random stripes sized to the build, at every point of m in {8, 16}, lanes in {4, 8, 16, 32} and maximum lg n 6 to 12 (6 to 7 for m = 8); `make test` runs the subset `sweep-ci`: m = 8 with 4 lanes and lg n 7, m = 16 with 32 lanes and lg n 9, m = 16 with 8 lanes and lg n 6 |
 | `make synth`, `make pnr` | synthesis of the default build module by module, and the layout build laid out part by part through the OpenROAD flow on ASAP7, outside CI |
 | `make gate`, `make gate-reset` | the synthesized netlist in one ENCODE and one RECOVER top-level test (Verilator), and its exit from reset from X (Icarus); `GATE_BUILD=layout` takes the layout build's netlist from `make synth-layout`; outside CI |
