@@ -240,13 +240,20 @@ Weaknesses found by review
    * - Top-level lane counts
      - The top-level tests run the default build. Other lane counts and m = 8 are
        reached at the top level only by ``make sweep`` and ``sweep-ci``, which run
-       every job type. ``make sweep`` has not run to its end on the current RTL. Its
-       per-run targets (``make sweep-<point>-<test>``) ran at 22 of the 36 points,
-       m = 16 with 4 lanes and lg N 9 to 12 and with 8, 16 and 32 lanes and lg N 6 to
-       11, and all 132 runs passed, one seed each (see the verification plan,
-       Configuration sweep). ``m16-l8-g12``, ``m16-l16-g12`` and ``m16-l32-g12`` have
-       never run. The eight m = 8 points and ``m16-l4-g6`` to ``m16-l4-g8`` passed on
-       an earlier tree (66 runs) and have not been rerun since the RTL changed.
+       every job type. ``make sweep`` has not run to its end on ``888b4e9``, where the
+       time ran out after 11 of the 36 points. Those were ``m16-l16-g12``,
+       ``m16-l8-g12``, ``m16-l32-g12``, ``m8-l32-g7``, ``m8-l16-g7``, ``m8-l8-g7``,
+       ``m8-l4-g7``, ``m8-l32-g6``, ``m8-l16-g6``, ``m8-l8-g6``, ``m8-l4-g6``, and all
+       66 runs passed, one seed each (see the verification plan, Configuration sweep).
+       The other 25 points passed on earlier trees only, 22 of them before the latest
+       changes to ev_rdma, ev_seq and ev_wdma and ``m16-l4-g6`` to ``m16-l4-g8`` on a
+       still earlier one.
+   * - Sweep time limits
+     - The sweep runs keep the wall-clock limits of the top-level tests (900 s, and
+       3,600 s for ``verify_random``). At lg N = 12 on a loaded machine the margin is
+       small: ``recover_sweep`` at ``m16-l16-g12`` took 487 s of its 900 s for 167 s
+       of CPU time, at a load of about 30 on 8 cores, so a busier machine can fail a
+       run by time-out with no fault in the design.
    * - Write checks of the testbench
      - The write check takes each job's buffers from its descriptor and the running
        job from the host interface's ordering. While no transfer is open, a write into

@@ -1005,17 +1005,114 @@ sweep-ci`` is part of ``make test`` and runs three points:
 Both targets list every failing run and fail. The known-failures list applies to
 sweep runs too, with names such as ``sweep-m8-l4-g7-invalid_desc``.
 
-``make sweep`` has not run to its end on the current RTL. Its runs were made point
-by point with the targets it is built from, ``make sweep-<point>-<test>``, with
-``COV_BUILD_FLAGS`` and ``COV_RUN_FLAGS`` empty as ``make sweep`` has them. Each point
-was built alone with two compile jobs (``SWEEP_BUILD_JOBS=2``) and its six runs
-followed, at most two at a time, on a machine shared with other builds (a load of 10
-to 21 on 8 cores). We took the points never run before first, the 4-lane ones, then
-8, 16 and 32 lanes one lg N at a time, so that every lane count got points before the
-largest lg N. Every run uses the seed of ``SIM_RUN_FLAGS`` (``+verilator+seed+1``).
-In 2 h 22 min, 22 of the 36 points ran, and all 132 runs passed. The times below are
-wall-clock seconds on that machine, the build as ``make`` took it (to 10 s for the
-first seven points) and the runs as the simulator reports them:
+``make sweep`` has not run to its end on ``888b4e9``. Its runs on that tree were made
+from 16:33 to 18:36 UTC on 21 December 2026 with the targets that ``make sweep`` is
+built from, ``make build/sweep/<point>/tb_top`` and ``make sweep-<point>-<test>``,
+with ``COV_BUILD_FLAGS`` and ``COV_RUN_FLAGS`` empty as ``make sweep`` has them. Every
+run uses the seed of ``SIM_RUN_FLAGS`` (``+verilator+seed+1``). Of the 36 points, 11
+ran all six runs, and all 66 runs passed. The build of ``m16-l4-g6`` was stopped
+unfinished and the other points were not started, because the time ran out. The
+summary of the ``sweep`` recipe, run on its own over the result files, reports 66
+runs passed and 150 failed, the 150 being the runs that left no result.
+
+The split kept the sweep to three cores on a machine shared with layout runs and other
+builds, at a load of 24 to 41 on 8 cores. One point was built at a time with one
+compile job (``SWEEP_BUILD_JOBS=1``) and its C++ in two files
+(``SIM_GROUPS=--output-groups 2``), and two runs went beside it. The points at lg N =
+12 with 16, 8 and 32 lanes, which had never run, went first, then the m = 8 points. A
+first try, ``make -j3 SWEEP_BUILD_JOBS=1`` with the points in that order, built three
+points at once, each compiled as one C++ file that took about 2 GB in the compiler,
+while the machine had less than 1 GB free. The kernel's out-of-memory killer stopped
+the compiles of ``m16-l32-g12`` and ``m16-l8-g12``. Both were built again before any
+of their runs, and the build of ``m16-l16-g12`` from that try was used. That loss is
+the machine's and not a test's.
+
+The build time below is the wall-clock time of its ``make``, the six runs are timed
+from the start of the first to the end of the last (two at a time), and the longest
+run is as the simulator reports it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 16 16 32
+
+   * - Point
+     - Build (s)
+     - Six runs (s)
+     - Longest run (s)
+     - Result
+   * - ``m16-l16-g12``
+     - 2619
+     - 990
+     - 789
+     - All six passed
+   * - ``m16-l8-g12``
+     - 822
+     - 961
+     - 849
+     - All six passed
+   * - ``m16-l32-g12``
+     - 1006
+     - 820
+     - 639
+     - All six passed
+   * - ``m8-l32-g7``
+     - 336
+     - 32
+     - 18
+     - All six passed
+   * - ``m8-l16-g7``
+     - 308
+     - 21
+     - 12
+     - All six passed
+   * - ``m8-l8-g7``
+     - 244
+     - 13
+     - 9
+     - All six passed
+   * - ``m8-l4-g7``
+     - 240
+     - 18
+     - 15
+     - All six passed
+   * - ``m8-l32-g6``
+     - 296
+     - 7
+     - 6
+     - All six passed
+   * - ``m8-l16-g6``
+     - 235
+     - 4
+     - 4
+     - All six passed
+   * - ``m8-l8-g6``
+     - 259
+     - 5
+     - 4
+     - All six passed
+   * - ``m8-l4-g6``
+     - 254
+     - 8
+     - 7
+     - All six passed
+
+The build of ``m16-l16-g12`` ran beside the two lost ones. ``verify_random`` is the
+longest run at every point above. The wall-clock limits leave little margin there on a
+loaded machine: ``recover_sweep`` at ``m16-l16-g12`` took 487 s of its 900 s limit
+(``TB_TIMEOUT``) for 167 s of CPU time.
+
+These points did not run on ``888b4e9``: ``m16-l4-g6``, ``m16-l4-g7``, ``m16-l4-g8``,
+``m16-l32-g9``, ``m16-l16-g9``, ``m16-l8-g9``, ``m16-l4-g9``, ``m16-l32-g6``,
+``m16-l16-g6``, ``m16-l8-g6``, ``m16-l32-g7``, ``m16-l16-g7``, ``m16-l8-g7``,
+``m16-l32-g8``, ``m16-l16-g8``, ``m16-l8-g8``, ``m16-l32-g10``, ``m16-l16-g10``,
+``m16-l8-g10``, ``m16-l4-g10``, ``m16-l32-g11``, ``m16-l16-g11``, ``m16-l8-g11``,
+``m16-l4-g11``, ``m16-l4-g12``.
+
+Before the changes to ev_rdma, ev_seq and ev_wdma that ``888b4e9`` carries, the
+per-run targets ran 22 points in the same way, each built alone with two compile jobs
+(``SWEEP_BUILD_JOBS=2``) and its runs at most two at a time, at a load of 10 to 21.
+All 132 runs passed. The times are wall-clock seconds, the build as ``make`` took it
+(to 10 s for the first seven points) and the runs as the simulator reports them:
 
 .. list-table::
    :header-rows: 1
@@ -1137,23 +1234,8 @@ first seven points) and the runs as the simulator reports them:
      - 151
      - All six passed
 
-``verify_random`` is the longest run at every point.
-
-These points have not run on the current RTL:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Points
-     - State
-   * - ``m16-l8-g12``, ``m16-l16-g12``, ``m16-l32-g12``
-     - Never run.
-   * - ``m8-l4-g6``, ``m8-l4-g7``, ``m8-l8-g6``, ``m8-l8-g7``, ``m8-l16-g6``,
-       ``m8-l16-g7``, ``m8-l32-g6``, ``m8-l32-g7``, ``m16-l4-g6``, ``m16-l4-g7``,
-       ``m16-l4-g8``
-     - Every run passed on an earlier tree (66 runs), in a ``make sweep`` that was
-       stopped after 2 h 14 min. Not rerun since the RTL changed.
+``m16-l4-g6`` to ``m16-l4-g8`` passed on a still earlier tree, with the eight m = 8
+points (66 runs in all), in a ``make sweep`` that was stopped after 2 h 14 min.
 
 Gate-level tests
 ----------------
