@@ -1067,8 +1067,8 @@ compile job (``SWEEP_BUILD_JOBS=1``) and its C++ in two files
 12 with 16, 8 and 32 lanes, which had never run, went first, then the m = 8 points. A
 first try, ``make -j3 SWEEP_BUILD_JOBS=1`` with the points in that order, built three
 points at once, each compiled as one C++ file that took about 2 GB in the compiler,
-while the machine had less than 1 GB free. The kernel's out-of-memory killer stopped
-the compiles of ``m16-l32-g12`` and ``m16-l8-g12``. Both were built again before any
+while the machine had less than 1 GB free, and the compiles of ``m16-l32-g12`` and
+``m16-l8-g12`` were stopped to free memory. Both were built again before any
 of their runs, and the build of ``m16-l16-g12`` from that try was used. That loss is
 the machine's and not a test's.
 

@@ -28,7 +28,7 @@ shards, n - k a power of two and k/n of at least 0.5.
 | Eight rings, weighted round-robin, completion ring, interrupt coalescing, abort | built, tested |
 | Descriptor validation, read and write errors, fetch errors, reset in traffic | built, tested |
 | Clock enable per unit, idle gating, Q-channel quiesce with retention, wake on doorbell | built (ev_pwr, QREQn through a two-flop synchronizer), tested at the top level with the clock stopped, every handshake count checked exactly |
-| m = 8 and 16, 4 to 32 lanes, maximum lg n 6 to 12 | ENCODE, DELTA, VERIFY, RECOVER, REPAIR and descriptor validation pass at the three points of `sweep-ci`. Of the 36 points of `make sweep`, 22 pass all six runs on the current RTL (m = 16 with 4 lanes and lg n 9 to 12, and with 8, 16 and 32 lanes and lg n 6 to 11). The 11 with m = 8, or with m = 16, 4 lanes and lg n 6 to 8, passed on an earlier tree and were not rerun, and lg n 12 at 8, 16 and 32 lanes has not been run |
+| m = 8 and 16, 4 to 32 lanes, maximum lg n 6 to 12 | ENCODE, DELTA, VERIFY, RECOVER, REPAIR and descriptor validation pass at the three points of `sweep-ci`. `make sweep` has not run to its end on one tree. On `888b4e9`, before the registers added at the layout cuts, 11 of its 36 points pass all six runs (every m = 8 point, and m = 16 with 8, 16 and 32 lanes and lg n 12); the other 25 passed only on earlier trees |
 
 The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 
