@@ -302,6 +302,26 @@ module tb_ev_kes #(
     return poly;
   endfunction
 
+  // Cycle watchdog of every wait on the solver. The bound is a few times the longest legal
+  // solve at the T of the case: at most T steps of about 13 T lg T / Lanes cycles each (the
+  // perf test's T = 256 solve of 128 errors takes 213,501 cycles at 16 lanes), plus a fixed
+  // allowance for the pipeline and the port handshakes of a small T.
+  longint unsigned wait_limit = 20_000;
+
+  function automatic longint unsigned solve_limit(int t);
+    longint unsigned lg = 1;
+    while ((1 << lg) < t) lg++;
+    return 20_000 + 32 * longint'(t) * longint'(t) * lg / Lanes;
+  endfunction
+
+  task automatic watchdog(input string what, input longint unsigned since);
+    if (cycle - since > wait_limit) begin
+      $display("ERROR: %s: watchdog: %s within %0d cycles", test_name, what, wait_limit);
+      $display("FAIL tb_ev_kes %s: %0d errors", test_name, errors + 1);
+      $finish;
+    end
+  endtask
+
   // Drive one solve and collect the result
   task automatic run_solve(input ev_vec_t omega, input int lg_t, input int lg_n, input int erasures,
                            output bit fail, output int degree, output ev_vec_t locator,
@@ -311,7 +331,9 @@ module tb_ev_kes #(
     ev_sym_t collected[$];
     bit finished = 0;
     int dones_before = dones;
+    longint unsigned since;
 
+    wait_limit = solve_limit(t);
     @(negedge clk);
     if (idle_stop > 0) begin
       stop = 1'b1;
@@ -330,7 +352,11 @@ module tb_ev_kes #(
         errors++;
       end
     end
-    do @(posedge clk); while (!cmd_ready);
+    since = cycle;
+    do begin
+      @(posedge clk);
+      watchdog("no command ready", since);
+    end while (!cmd_ready);
     start = cycle;
     @(negedge clk);
     cmd_valid = 1'b0;
@@ -341,15 +367,21 @@ module tb_ev_kes #(
       coef_valid = 1'b1;
       coef = sym_t'(omega[i]);
       coef_last = (i == t - 1);
-      do @(posedge clk); while (!coef_ready);
+      since = cycle;
+      do begin
+        @(posedge clk);
+        watchdog($sformatf("coefficient %0d of r_0 not taken", i), since);
+      end while (!coef_ready);
       @(negedge clk);
       coef_valid = 1'b0;
       coef_last  = 1'b0;
     end
 
     // Done, then the locator stream under backpressure
+    since = cycle;
     while (!done_valid) begin
       @(posedge clk);
+      watchdog("no done", since);
       if (cycle - start > SolveTimeout) begin
         $display("ERROR: %s: no done within %0d cycles", test_name, SolveTimeout);
         errors++;
@@ -367,6 +399,7 @@ module tb_ev_kes #(
     @(negedge clk);
     if (!fail) begin
       bit in_done_cycle = 1;
+      since = cycle;
       while (!finished) begin
         loc_ready = ($urandom_range(3) != 0);
         // Raised from the first cycle after the done at the earliest, as ev_seq's register would
@@ -377,6 +410,7 @@ module tb_ev_kes #(
           collected.push_back(ev_sym_t'(loc_coef));
           finished = loc_last;
         end
+        watchdog("no last locator coefficient", since);
         if (cycle - start > SolveTimeout + 10000) begin
           $display("ERROR: %s: locator stream did not end", test_name);
           errors++;
@@ -397,7 +431,11 @@ module tb_ev_kes #(
     end
     locator = new[collected.size()];
     foreach (collected[i]) locator[i] = collected[i];
-    while (kes_busy) @(posedge clk);
+    since = cycle;
+    while (kes_busy) begin
+      @(posedge clk);
+      watchdog("busy still high after the solve", since);
+    end
     @(negedge clk);
   endtask
 
@@ -586,6 +624,7 @@ module tb_ev_kes #(
     longint unsigned stop_cycle;
     longint unsigned reference;
     longint unsigned latency;
+    longint unsigned since;
     string label;
 
     foreach (data[i]) data[i] = random_symbol();
@@ -638,6 +677,7 @@ module tb_ev_kes #(
     stop_cycle = 0;
     phase_at_stop = -1;
     column_started = 0;
+    wait_limit = solve_limit(t);
     // The stop rises with a command that the registered ready still takes
     if (kind == StopWithCommand) begin
       if (!cmd_ready) begin
@@ -649,7 +689,11 @@ module tb_ev_kes #(
       stop_cycle = cycle;
       phase_at_stop = ctrl_phase();
     end
-    do @(posedge clk); while (!cmd_ready);
+    since = cycle;
+    do begin
+      @(posedge clk);
+      watchdog($sformatf("%s: no command ready", label), since);
+    end while (!cmd_ready);
     if (kind == StopWithCommand && cycle != stop_cycle) begin
       $display("ERROR: %s: command not taken in the first cycle of the stop", label);
       errors++;
@@ -661,11 +705,16 @@ module tb_ev_kes #(
       // The whole column, with random gaps, whatever happens to the solve
       begin
         for (int i = 0; i < t; i++) begin
+          longint unsigned offered;
           while ($urandom_range(3) == 0) @(negedge clk);
           coef_valid = 1'b1;
           coef = sym_t'(omega[i]);
           coef_last = (i == t - 1);
-          do @(posedge clk); while (!coef_ready);
+          offered = cycle;
+          do begin
+            @(posedge clk);
+            watchdog($sformatf("%s: coefficient %0d of r_0 not taken", label, i), offered);
+          end while (!coef_ready);
           coefs_taken++;
           @(negedge clk);
           coef_valid = 1'b0;
@@ -677,8 +726,10 @@ module tb_ev_kes #(
         int entries = 0;
         int previous = 0;
         bit armed = 0;
+        longint unsigned started = cycle;
         while (!stopped && dones == dones_before) begin
           @(negedge clk);
+          watchdog($sformatf("%s: neither the stop condition nor a done", label), started);
           case (kind)
             StopAtPhase: begin
               if (ctrl_phase() == target && previous != target) begin
@@ -718,8 +769,10 @@ module tb_ev_kes #(
           end
           hold_grant = 1'b0;
         end
+        started = cycle;
         while (dones == dones_before) begin
           @(negedge clk);
+          watchdog($sformatf("%s: no done after the stop", label), started);
           if (cycle - stop_cycle > SolveTimeout) begin
             $display("ERROR: %s: no done after the stop", label);
             errors++;
@@ -736,9 +789,11 @@ module tb_ev_kes #(
       errors++;
       if (!last_done_fail) begin
         bit finished = 0;
+        since = cycle;
         while (!finished) begin
           loc_ready = 1'b1;
           @(posedge clk);
+          watchdog($sformatf("%s: no last locator coefficient", label), since);
           finished = loc_valid && loc_last;
           @(negedge clk);
         end
