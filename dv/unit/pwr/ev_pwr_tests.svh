@@ -308,7 +308,7 @@ task automatic test_random_handshakes();
     idle_inputs();
     step($urandom_range(20, 0));
     qreqn = 1;
-    while (!qacceptn || qdeny) step();
+    wait_q(1, 0, 2 * ExitCycles, taken);
     step($urandom_range(5, 0));
   end
 endtask
