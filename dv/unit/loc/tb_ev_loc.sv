@@ -263,7 +263,12 @@ module tb_ev_loc #(
     cmd.delta_row = row_t'(delta_row);
     cmd.degree = 16'(degree);
     cmd_valid = 1'b1;
-    do @(posedge clk); while (!cmd_ready);
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > Timeout) $fatal(1, "tb_ev_loc: watchdog: command %s never taken", op.name());
+    end while (!cmd_ready);
     start = cycle;
     @(negedge clk);
     cmd_valid = 1'b0;
@@ -480,13 +485,20 @@ module tb_ev_loc #(
     marked.delete();
     fork
       begin
+        int waited;
         for (int i = 0; i <= degree; i++) begin
           @(negedge clk);
           while ($urandom_range(3) == 0) @(negedge clk);
           kes_coef_valid = 1'b1;
           kes_coef = sym_t'(coef[i]);
           kes_coef_last = (i == degree);
-          do @(posedge clk); while (!kes_coef_ready);
+          waited = 0;
+          do begin
+            @(posedge clk);
+            waited++;
+            if (waited > Timeout)
+              $fatal(1, "tb_ev_loc: watchdog: locator coefficient %0d never taken", i);
+          end while (!kes_coef_ready);
           @(negedge clk);
           kes_coef_valid = 1'b0;
         end
@@ -700,6 +712,7 @@ module tb_ev_loc #(
     erased = new[n];
     for (int round = 0; round < 4; round++) begin
       int delay = $urandom_range(20, 1500);
+      int waited;
       random_set(erased, n, n - k);
       set_bad(erased);
       @(negedge clk);
@@ -709,7 +722,12 @@ module tb_ev_loc #(
       cmd.lg_n = 4'(lg_of(n));
       cmd.n = 16'(n);
       cmd_valid = 1'b1;
-      do @(posedge clk); while (!cmd_ready);
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+        if (waited > Timeout) $fatal(1, "tb_ev_loc: watchdog: build before the reset never taken");
+      end while (!cmd_ready);
       @(negedge clk);
       cmd_valid = 1'b0;
       repeat (delay) @(posedge clk);
