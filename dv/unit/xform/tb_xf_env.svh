@@ -463,7 +463,15 @@ class xf_env;
     void'($value$plusargs("ready=%d", beat_ready_pct));
     pass_valid = 1'b1;
     pass_in = p;
-    while (!pass_ready) @(negedge clk);
+    waited = 0;
+    while (!pass_ready) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 400_000) begin
+        error($sformatf("watchdog: pass %0d never taken", p.tag));
+        $finish;
+      end
+    end
     pass_accept_cycle = cycle;
     @(negedge clk);
     pass_valid = 1'b0;

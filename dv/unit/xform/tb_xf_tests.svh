@@ -415,6 +415,7 @@ class xf_tests;
       xf_job job;
       pass_t pass;
       int cycles;
+      int waited;
       job = transform(
           n % 2 ? ev_pkg::XfForward : ev_pkg::XfInverse,
           6,
@@ -448,7 +449,15 @@ class xf_tests;
       beat_ready_pct = 40;
       pass_valid = 1'b1;
       pass_in = pass;
-      while (!pass_ready) @(negedge clk);
+      waited = 0;
+      while (!pass_ready) begin
+        @(negedge clk);
+        waited++;
+        if (waited > 400_000) begin
+          env.error("watchdog: pass before the reset never taken");
+          $finish;
+        end
+      end
       @(negedge clk);
       pass_valid = 1'b0;
       cycles = 5 + $urandom_range(120);
