@@ -1255,17 +1255,41 @@ synthesized before keep their netlist, so the flow starts at the floorplan.
      - 0
      - 0
      - PASS
+   * - ``fix``
+     - 11,805
+     - 0
+     - 42.9 %
+     - 722
+     - 35
+     - 1,020
+     - 42
+     - 0
+     - 0
+     - PASS
+   * - ``loc_forney``
+     - 12,594
+     - 0
+     - 40.6 %
+     - 604
+     - 43
+     - 984
+     - 31
+     - 0
+     - 0
+     - PASS
 
-Slack is in ps. The die is 43 um square, and the detailed router needed seven
+Slack is in ps. ``twid`` ran on ``b0e5b16``, ``fix`` and ``loc_forney`` on ``888b4e9``,
+whose ev_fix and ev_loc are the RTL of the current tree. The die of ``twid`` is 43 um square, and the detailed router needed seven
 iterations to go from 2,109 violations to none, 45 minutes of the 68. Its worst setup path runs from the request input ``twid_req_i``, which
 now arrives at 55 % of the cycle (50 % on ``6c7f056``, where the part had +1,614 ps),
 into ``point_q``. Register to register it has +1,786 ps.
 
-``make pnr-part-fix`` was started beside it and stopped in the second iteration of
-detailed routing, with 1,317 violations left, so that ``twid`` could finish in the
-time there was. After global route, with estimated parasitics at the slow corner, it
-had +718 ps of setup and +23 ps of hold slack. The other 21 parts were not started,
-and every other row of ``make pnr-report`` fails for want of a summary.
+On ``888b4e9`` ``make pnr-part-fix`` and ``make pnr-part-loc_forney`` ran side by side
+with ``SYN_THREADS=3`` on a machine loaded 15 to 40, and took 138 and 142 minutes.
+Detailed routing of ``fix`` went from 1,760 violations to 143 after one iteration and
+then to none, and that of ``loc_forney`` from 2,444 to none. The parts after them in the queue
+(``loc_deriv`` and ``xform_transpose``) were started, and the other 18 parts were not,
+so every other row of ``make pnr-report`` fails for want of a summary.
 
 Earlier runs, on older RTL and under the 50 % cut budget: ``make pnr-part-twid`` passed
 every check on ``6c7f056`` (4,932 cells, 39 % utilization, +1,614 ps WC setup, +50 ps BC

@@ -15,15 +15,16 @@ Features not built
    * - Item
      - Reason and effect
    * - Layout (``make pnr``)
-     - One of the 23 parts is routed and passes every check: ``make pnr-part-twid`` on
-       ``b0e5b16`` (4,932 cells, +921 ps WC setup, +50 ps BC hold, no DRC violation,
-       see the implementation notes, Routed parts). On ``b0e5b16`` only two of the 23 parts could be started in the
-       time there was, ``twid`` and ``fix``, two at a time with three threads each.
-       ``fix`` (11,862 cells) was stopped in its second detailed-routing iteration with
-       1,317 violations left (1,760 after the first), to leave the machine to
-       ``twid``. Its best figures are from global route, with estimated parasitics at
-       the slow corner: setup +718 ps and hold +23 ps. No other part was started, so
-       ``make pnr`` has not run as a whole and the parts are not assembled. ``seq`` fails
+     - Three of the 23 parts are routed and pass every check (see the implementation
+       notes, Routed parts): ``make pnr-part-twid`` on ``b0e5b16`` (4,932 cells,
+       +921 ps WC setup, +50 ps BC hold), and ``make pnr-part-fix`` (11,805 cells,
+       +722 ps WC setup, +35 ps WC hold) and ``make pnr-part-loc_forney`` (12,594
+       cells, +604 ps WC setup, +31 ps BC hold) on ``888b4e9``, each with no DRC
+       violation and no unrouted net. Each part takes two hours or more on the loaded
+       machine, two at a time, so ``loc_deriv`` and ``xform_transpose`` were started
+       after them and the other 18 parts have not been started. Those include the
+       seven parts whose paths through the part were registered after ``888b4e9``, and
+       the parts with macros apart from ``xform_transpose``. ``make pnr`` has not run as a whole and the parts are not assembled. ``seq`` fails
        setup after synthesis on two paths through its buffer port (see Paths through
        a part) and cannot pass as it is cut. The seven other parts that failed on
        ``b0e5b16`` in the same way now meet setup after synthesis. Every part synthesized on ``b0e5b16`` is
