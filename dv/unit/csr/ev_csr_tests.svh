@@ -728,6 +728,21 @@ class ev_csr_tests;
     join
     expect_read(ev_csr_sw::qreg(0, QRegCoal), 5, "write held over a hold");
 
+    // an address taken ahead of its data keeps the port pending by itself
+    host.send_aw(ev_csr_sw::qreg(0, QRegCoal));
+    repeat (5) begin
+      #1;
+      if (!vif.axil_pending) ev_tb_log::error("hold", "address without its data not pending");
+      @(negedge vif.clk_i);
+    end
+    host.send_w(32'h6, 4'hF);
+    vif.axil_req.b_ready = 1;
+    `EV_POLL(vif.axil_rsp.b_valid)
+    @(negedge vif.clk_i);
+    vif.axil_req.b_ready = 0;
+    host.accesses++;
+    expect_read(ev_csr_sw::qreg(0, QRegCoal), 6, "write with its data late");
+
     // a fetch may return under hold, but nothing is dispatched or fetched
     rdma.hold_responses = 1;
     sw.submit(0, 3);
