@@ -480,10 +480,21 @@ class ev_seq_tb_env;
     wait_job(next, timeout);
   endtask
 
+  // A job that offers no command for StallCycles has hung, far sooner than its timeout
+  localparam int unsigned StallCycles = 100_000;
+
   task automatic wait_job(ev_seq_tb_job next, longint unsigned timeout);
     longint unsigned limit = cycle + timeout;
-    while (!csr.ended && cycle < limit) run_cycle();
-    if (!csr.ended) fail($sformatf("%s: no job end within %0d cycles", next.name, timeout));
+    int unsigned quiet = 0;
+    while (!csr.ended && cycle < limit && quiet < StallCycles) begin
+      run_cycle();
+      quiet = (load_valid || write_valid || pass_valid || status_valid) ? 0 : quiet + 1;
+    end
+    if (!csr.ended && quiet >= StallCycles) begin
+      fail($sformatf("%s: watchdog: no command offered for %0d cycles", next.name, StallCycles));
+    end else if (!csr.ended) begin
+      fail($sformatf("%s: no job end within %0d cycles", next.name, timeout));
+    end
     csr.clear();
   endtask
 
