@@ -183,6 +183,8 @@ class ev_test_power_idle_gating extends ev_test_power_base;
   protected bit watching;
   protected longint unsigned last_active_cycle;
   protected longint unsigned last_response_cycle;
+  protected longint unsigned all_low_cycle;
+  protected logic [ev_pkg::NumGates-1:0] last_gate_en;
   protected longint unsigned job_cycles;
   protected longint unsigned high_cycles[ev_pkg::NumGates];
   protected int unsigned misses[ev_pkg::NumGates];
@@ -229,6 +231,8 @@ class ev_test_power_idle_gating extends ev_test_power_base;
         miss(ev_pkg::GateWdma, "a write response is presented");
       end
       if (env.axi.rsp.b_valid && env.axi.req.b_ready) last_response_cycle = env.ctrl.cycle;
+      if (env.ctrl.gate_en == '0 && last_gate_en != '0) all_low_cycle = env.ctrl.cycle;
+      last_gate_en = env.ctrl.gate_en;
       if (env.ctrl.activity_probes_present) begin
         for (int g = 0; g < ev_pkg::NumGates; g++) begin
           if (env.ctrl.unit_active[g] && !env.ctrl.gate_en[g]) miss(g, "its unit is active");
@@ -304,10 +308,14 @@ class ev_test_power_idle_gating extends ev_test_power_base;
         ev_tb_log::error(name, $sformatf("bus activity %0d cycles into the idle window", c));
         break;
       end
+      // The enables may have fallen before the bus went quiet, so the fall is taken from
+      // the monitor's record of it
       if (env.ctrl.gate_en == '0 && !low_seen) begin
+        longint unsigned fall;
+        fall = (c == 0 && all_low_cycle > last_response_cycle) ? all_low_cycle : env.ctrl.cycle;
         low_seen = 1;
-        response_to_low = env.ctrl.cycle - last_response_cycle;
-        active_to_low = env.ctrl.cycle - last_active_cycle;
+        response_to_low = fall - last_response_cycle;
+        active_to_low = fall - last_active_cycle;
       end
       if (env.ctrl.gate_en != '0 && low_seen && !pulse_reported) begin
         pulse_reported = 1;
