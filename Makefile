@@ -52,10 +52,10 @@ elab: $(ELAB_TARGETS)
 # has started every other job it can, so the list below is the order of each round: the
 # builds, then the tests, then the mutant rows. The long chains go first: the proofs, the
 # RECOVER performance build and run, the shared engine build, the mutant rows that run
-# longest (31, 32, 36, 37 and 59 to 61 convert the whole engine again, and 57 and 42
+# longest (31, 32, 36, 37, 59 to 61 and 64 convert the whole engine again, and 57 and 42
 # run the whole kes unit test before its watchdog fires) and the top-level tests of 150
 # CPU seconds or more.
-CI_FIRST_MUTANTS = $(filter $(MUTANT_RUNS),$(addprefix mutant-,31 36 32 37 59 60 61 57 42))
+CI_FIRST_MUTANTS = $(filter $(MUTANT_RUNS),$(addprefix mutant-,31 36 32 37 59 60 61 64 57 42))
 CI_LONG_TESTS = $(addprefix tb-test-,repair_random stop_states_repair verify_random \
 	recover_refill stop_states_recover verify_bound host_write_out stop_states_repair_solve \
 	encode_perf stop_states_verify repair_beyond host_write_bursts recover_masked \

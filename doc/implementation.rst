@@ -1424,7 +1424,7 @@ figures. ``build/verif/perf`` has no instrumentation and serves
 points, and every one of them is also reached by 40 of the other top-level tests, so
 leaving it out of the data changes no figure. The three ``sweep-ci`` points each build the engine at
 their own configuration, instrumented, because their m = 8 and lane counts add to the
-figures. Each of the seven mutant rows named with a top-level test (31, 32, 36, 37 and 59 to 61)
+figures. Each of the eight mutant rows named with a top-level test (31, 32, 36, 37, 59 to 61 and 64)
 builds its faulted copy, which converts the whole engine again and compiles only the
 grouped files that the fault changes.
 
