@@ -89,5 +89,8 @@ export CORE_UTILIZATION = $(EV_PART_MACRO_UTILIZATION)
 endif
 
 # Settings of single parts, as EV_PART_SETTINGS_<part> = VARIABLE=value ...
+# The transposer's 16 macros and their halos leave no room for its cells at 30 %
+# (MPL-0065 on a 118 um core), so its core is made larger.
+EV_PART_SETTINGS_xform_transpose = CORE_UTILIZATION=20
 $(foreach setting,$(EV_PART_SETTINGS_$(DESIGN_NAME:ev_part_%=%)),\
 	$(eval export $(subst =, = ,$(setting))))
