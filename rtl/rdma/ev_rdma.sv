@@ -681,9 +681,11 @@ module ev_rdma #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_done_valid_o |-> !idle_o)
   else $error("ev_rdma: load_done while idle");
 
+  // A slot counts its reads on their IDs, and the beats that its freed IDs left in the
+  // lookup register, the realigner's skid and output registers and the write queue
   a_count_no_wrap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[head] |-> count_q[head] <= CountWidth'(Cfg.max_reads + 4))
+      valid_q[head] |-> count_q[head] <= CountWidth'(Cfg.max_reads + 8))
   else $error("ev_rdma: slot count out of range");
 
   // A descriptor fetch belongs to no job and can return in the cycle of a job start, so
