@@ -136,24 +136,16 @@ Missed or reduced figures
      - A solve drops the prefetched next tile, which costs one more tile load per
        solve.
    * - CI time
-     - One ``.ci/run`` on a clean clone with an empty HOME and a cold compiler cache
-       passed in 4,116 s (68.6 minutes) on eight cores, against the aim of half an
-       hour. For its first 20 minutes one single-threaded timing run of ``make synth``
-       ran beside it, and nothing else. Its longest chains were ``make formal-ci``
-       (1,873 s with 8 jobs), ``tb-test-recover_perf`` (ended after 43 minutes, on its
-       own uninstrumented one-thread build at -O1) and the 50 mutant rows, which run
-       after their tests. Mutant rows 42 and 57 each ended 900 s (the mutant time-out)
-       after another row had ended, and they ended the run 6 and 11 minutes after every
-       other job. ``tb-test-recover_perf``
-       runs on a build of its own, because its 2,271 coverage points are all reached by
-       the other tests. The same run gave 97.0 % of lines and 97.4 % of branches over
-       269 runs, and every unit at 92.6 % or more. Since then the RECOVER performance
-       build compiles its fast code at -O2, which runs it about 1.75 times as fast, and
-       ``make ci`` starts its long chains first (see the implementation notes,
-       Continuous integration time). ``.ci/run`` has not been run again, so the new CI
-       time is not known. The whole takes some 25,000 CPU seconds (an estimate), about
-       52 minutes of eight busy cores, so the half hour cannot be met by the order of
-       the jobs alone.
+     - One ``.ci/run`` on a clean clone of ``24a010f`` with an empty HOME and a cold
+       compiler cache passed in 3,427 s (57.1 minutes) on eight cores, against the aim
+       of half an hour. Two layout parts ran beside it at the lowest priority.
+       ``make formal-ci`` took 1,456 s of it, ``tb-test-recover_perf`` ended at
+       2,483 s on its own -O2 build, and the 62 mutant rows (60 killed, 2 waived) ran
+       after their tests and ended the run. The ``ci-time`` lines of the log give the
+       start, end and CPU time of every recipe line of two minutes or more. The work
+       itself, about 22,000 CPU seconds, sets a floor of about 47 minutes on eight
+       cores, so ordering alone cannot reach the aim. The same run gave 97.0 % of
+       lines and 97.6 % of branches over 270 runs, every unit at 93.1 % or more.
    * - Pass overhead
      - One pass is in flight at a time, and each costs about 20 cycles of drain and
        set-up, 4 more with ev_fix on the path. The registered buffer-port request of
