@@ -143,7 +143,7 @@ Missed or reduced figures
        2,483 s on its own -O2 build, and the 62 mutant rows (60 killed, 2 waived) ran
        after their tests and ended the run. The ``ci-time`` lines of the log give the
        start, end and CPU time of every recipe line of two minutes or more. The work
-       itself, about 22,000 CPU seconds, sets a floor of about 47 minutes on eight
+       itself, about 23,500 CPU seconds, sets a floor of about 49 minutes on eight
        cores, so ordering alone cannot reach the aim. The same run gave 97.0 % of
        lines and 97.6 % of branches over 270 runs, every unit at 93.1 % or more.
    * - Pass overhead
