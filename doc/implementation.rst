@@ -1277,8 +1277,19 @@ synthesized before keep their netlist, so the flow starts at the floorplan.
      - 0
      - 0
      - PASS
+   * - ``loc_deriv``
+     - 10,767
+     - 0
+     - 40.2 %
+     - 543
+     - 63
+     - 915
+     - 29
+     - 0
+     - 0
+     - PASS
 
-Slack is in ps. ``twid`` ran on ``b0e5b16``, ``fix`` and ``loc_forney`` on ``888b4e9``,
+Slack is in ps. ``twid`` ran on ``b0e5b16``, ``fix``, ``loc_forney`` and ``loc_deriv`` on ``888b4e9``,
 whose ev_fix and ev_loc are the RTL of the current tree. The die of ``twid`` is 43 um square, and the detailed router needed seven
 iterations to go from 2,109 violations to none, 45 minutes of the 68. Its worst setup path runs from the request input ``twid_req_i``, which
 now arrives at 55 % of the cycle (50 % on ``6c7f056``, where the part had +1,614 ps),
@@ -1287,9 +1298,10 @@ into ``point_q``. Register to register it has +1,786 ps.
 On ``888b4e9`` ``make pnr-part-fix`` and ``make pnr-part-loc_forney`` ran side by side
 with ``SYN_THREADS=3`` on a machine loaded 15 to 40, and took 138 and 142 minutes.
 Detailed routing of ``fix`` went from 1,760 violations to 143 after one iteration and
-then to none, and that of ``loc_forney`` from 2,444 to none. The parts after them in the queue
-(``loc_deriv`` and ``xform_transpose``) were started, and the other 18 parts were not,
-so every other row of ``make pnr-report`` fails for want of a summary.
+then to none, and that of ``loc_forney`` from 2,444 to none. ``loc_deriv`` followed and passed. ``xform_transpose`` stopped in macro placement
+(MPL-0065), and ``loc_scale_table`` was stopped in detailed routing. The other 17 parts
+were not started, so every other row of ``make pnr-report`` fails for want of a
+summary.
 
 Earlier runs, on older RTL and under the 50 % cut budget: ``make pnr-part-twid`` passed
 every check on ``6c7f056`` (4,932 cells, 39 % utilization, +1,614 ps WC setup, +50 ps BC
