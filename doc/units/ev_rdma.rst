@@ -114,8 +114,9 @@ LoadDelta reads the DELTA new data. It addresses like LoadRows with
 ``delta_addr`` as the shard address of every row, and ev_seq sends it with one row.
 
 A descriptor fetch is one aligned 64-byte beat. Only one is outstanding, and
-``desc_req_ready_o`` stays low until the cycle after ev_csr has taken the
-response. A fetch does not belong to a job, so it is never discarded.
+``desc_req_ready_o`` stays low until two cycles after ev_csr has taken the
+response, because the handshake reaches the fetch state through a register of
+ev_rdma_ret. A fetch does not belong to a job, so it is never discarded.
 
 Pointer lookups from ev_wdma share the table port with the walker by round-robin.
 The pointer writer and a mark have priority. The writer only runs during a
@@ -126,8 +127,8 @@ Stop and errors
 ---------------
 
 ``job_stop_i`` cancels every command accepted up to and including that cycle. The
-walker and splitter drop their work at once. No scratchpad write is presented after
-the cycle of the stop, and every beat that returns for a cancelled command is
+walker and splitter drop their work at once. No new scratchpad write is presented
+after the cycle of the stop, and every beat that returns for a cancelled command is
 accepted and discarded. A cancelled command stays in its slot until its last burst
 has returned, so its slot number in the ID contexts stays meaningful, and it then
 leaves without a ``load_done``. A command that ends in the cycle of the stop is not
