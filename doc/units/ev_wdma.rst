@@ -165,16 +165,19 @@ with the list index of the shard of the first failing burst (0xFFFF for the stat
 array). A completion-record error sets ``cpl_rsp_o.error``. The unit does not stop by
 itself. ev_seq stops the job and still writes the status array.
 
-``data_written_o`` rises with the first AW of a WriteRows or WriteZeroRows command
-and stays high until the next ``job_start_i``. ``idle_o`` is high when no command is
+``data_written_o`` rises one cycle after the first AW of a WriteRows or WriteZeroRows
+command is presented, because it is set by the registered AW event, and stays high
+until the next ``job_start_i``. ``idle_o`` is high when no command is
 queued or executing, no completion record is held or outstanding, no ID is busy, the
 burst and W FIFOs are empty and no scratchpad read is out. It is an AND of state
 registers and no ``write_done`` follows its rise. The busy flag of ``ev_wdma_addr``
 enters it through a register that is also set by an item handshake into that module,
 and the busy flag of ``ev_wdma_issue`` through one that is also set by a burst offered
 to it. That register takes the busy IDs without the one that the B of the cycle frees,
-so ``idle_o`` still rises in the cycle after the last B. Otherwise it rises one cycle
-after the address and issue stages empty. A
+so it adds no cycle after a B. ``idle_o`` rises in the cycle after the completion
+record's B, and after the last B of a command in the cycle after the command leaves
+its slot, three cycles after that B. Otherwise it rises one cycle after the address
+and issue stages empty. A
 cancelled command leaves its slot only when the front end, the address stages and
 the issue stage hold nothing of it, and the issue stage's part of that test (a burst
 in its FIFO or a burst still open) goes through a register in the same way.
