@@ -1288,9 +1288,20 @@ synthesized before keep their netlist, so the flow starts at the floorplan.
      - 0
      - 0
      - PASS
+   * - ``loc_scale_table``
+     - 13,150
+     - 0
+     - 41.0 %
+     - 440
+     - 52
+     - 895
+     - 51
+     - 0
+     - 0
+     - PASS
 
-Slack is in ps. ``twid`` ran on ``b0e5b16``, ``fix``, ``loc_forney`` and ``loc_deriv`` on ``888b4e9``,
-whose ev_fix and ev_loc are the RTL of the current tree. The die of ``twid`` is 43 um square, and the detailed router needed seven
+Slack is in ps. ``twid`` ran on ``b0e5b16``, and ``fix``, ``loc_forney``, ``loc_deriv`` and
+``loc_scale_table`` on ``888b4e9``, whose ev_fix and ev_loc are the RTL of the current tree. The die of ``twid`` is 43 um square, and the detailed router needed seven
 iterations to go from 2,109 violations to none, 45 minutes of the 68. Its worst setup path runs from the request input ``twid_req_i``, which
 now arrives at 55 % of the cycle (50 % on ``6c7f056``, where the part had +1,614 ps),
 into ``point_q``. Register to register it has +1,786 ps.
@@ -1298,10 +1309,9 @@ into ``point_q``. Register to register it has +1,786 ps.
 On ``888b4e9`` ``make pnr-part-fix`` and ``make pnr-part-loc_forney`` ran side by side
 with ``SYN_THREADS=3`` on a machine loaded 15 to 40, and took 138 and 142 minutes.
 Detailed routing of ``fix`` went from 1,760 violations to 143 after one iteration and
-then to none, and that of ``loc_forney`` from 2,444 to none. ``loc_deriv`` followed and passed. ``xform_transpose`` stopped in macro placement
-(MPL-0065), and ``loc_scale_table`` was stopped in detailed routing. The other 17 parts
-were not started, so every other row of ``make pnr-report`` fails for want of a
-summary.
+then to none, and that of ``loc_forney`` from 2,444 to none. ``loc_deriv`` and ``loc_scale_table`` followed and passed, the latter in 137 minutes,
+119 of them in detailed routing (3,844 violations after the first iteration, none at the
+end, 6.3 GB at its peak). ``xform_transpose`` stopped in macro placement (MPL-0065).
 
 Earlier runs, on older RTL and under the 50 % cut budget: ``make pnr-part-twid`` passed
 every check on ``6c7f056`` (4,932 cells, 39 % utilization, +1,614 ps WC setup, +50 ps BC
@@ -1549,12 +1559,12 @@ next CI log therefore shows where the time went.
 What has not been run
 ---------------------
 
-* Of the layout partition only the ``twid`` part has been routed, on ``6c7f056``.
-  ``make pnr`` has not been run as a whole (see Routed parts).
+* Of the 23 layout parts five have been routed (see Routed parts), and ``make pnr`` has
+  not been run as a whole.
 * The parts are not assembled into one layout, and the budgets between them are the
   SDC's port budgets, not figures from a placed neighbour.
-* The sizes of ``xform_transpose``, ``loc_scale_table`` and ``loc_deriv`` are not
-  known, and those of ``kes`` and ``kes_lambda`` are estimates (see Part sizes).
+* ``spad``, ``loc_store``, ``loc_forney_table`` and the top part have no size after
+  buffering (see Part sizes).
 * ``synth-unit-xform`` and ``synth-unit-wdma`` have no figures on ``d93955c`` (see
   Results after synthesis).
 * ``make gate`` has run on the layout build's netlist only, and each top-level test

@@ -15,17 +15,17 @@ Features not built
    * - Item
      - Reason and effect
    * - Layout (``make pnr``)
-     - Four of the 23 parts are routed and pass every check (see the implementation
+     - Five of the 23 parts are routed and pass every check (see the implementation
        notes, Routed parts): ``make pnr-part-twid`` on ``b0e5b16`` (4,932 cells,
        +921 ps WC setup, +50 ps BC hold), and ``make pnr-part-fix`` (11,805 cells,
-       +722 ps WC setup, +35 ps WC hold) and ``make pnr-part-loc_forney`` (12,594
-       cells, +604 ps WC setup, +31 ps BC hold) and ``make pnr-part-loc_deriv`` (10,767
-       cells, +543 ps WC setup, +29 ps BC hold) on ``888b4e9``, each with no DRC
+       +722 ps WC setup, +35 ps WC hold), ``make pnr-part-loc_forney`` (12,594
+       cells, +604 ps WC setup, +31 ps BC hold), ``make pnr-part-loc_deriv`` (10,767
+       cells, +543 ps WC setup, +29 ps BC hold) and ``make pnr-part-loc_scale_table``
+       (13,150 cells, +440 ps WC setup, +51 ps BC hold) on ``888b4e9``, each with no DRC
        violation and no unrouted net. Each part takes two hours or more on the loaded
        machine, two at a time. ``xform_transpose`` stopped in macro placement (MPL-0065,
        its cells did not fit a 118 um core at 30 %) and now gets 20 % from the flow
-       configuration, not rerun. ``loc_scale_table`` was stopped in detailed routing,
-       and the other 17 parts have not been started. Those include the
+       configuration, not rerun. The other 17 parts have not been started. Those include the
        seven parts whose paths through the part were registered after ``888b4e9``, and
        the parts with macros apart from ``xform_transpose``. ``make pnr`` has not run as a whole and the parts are not assembled. ``seq`` fails
        setup after synthesis on two paths through its buffer port (see Paths through
