@@ -58,7 +58,10 @@ Features not built
        (``tb-test-host_small_jobs``). The rdma change also lets a command that ends in
        the cycle of a stop keep its load_done (ev_rdma section, Stop and errors). The
        wait of ev_seq's router for ev_fix now rests on ev_fix turning busy only under a
-       pass in flight, which a simulation assertion checks and no proof does. Wires
+       pass in flight. ``make formal-fix`` proves the half of this that lies in ev_fix
+       (abc pdr, unbounded): its busy rises only in the cycle after a request and ends
+       within 4 cycles of the last one. That ev_xform makes requests only while a pass
+       is in flight is checked by a simulation assertion only. Wires
        that pass straight through a part (the Forney, scale, buffer-port and bad-row
        wires of ``loc``, for example) have 5 % of the cycle in that part and 5 % in its
        parent (see the implementation notes, Budgets at a cut), and ``loc`` meets them

@@ -1606,6 +1606,10 @@ the target. Depths count clock cycles from the start of reset.
      - ev_wdma of the layout build, inputs free, shard and status data zero
      - ``bmc`` (abc bmc3, 20), ``data`` (abc bmc3, 13), ``cover`` (smtbmc yices, 20)
      - 900 s
+   * - ``formal-fix``
+     - ev_fix of the default build, inputs free
+     - ``prove`` (abc pdr, unbounded), ``cover`` (smtbmc bitwuzla, 8)
+     - 300 s
 
 The ring proofs are described with their harness in ``dv/formal/ring/README.rst``.
 ``abort_owner`` and ``dispatch_entry`` keep a few lemmas on ev_csr's own state beside
@@ -1650,6 +1654,34 @@ one pass at a time and ends only a pass it took, and that ev_seq reads coefficie
 only outside a pass on the parity buffer. Because the checker's pass record is set
 once per handshake, a grant that moved while a pass runs fails ``done_owner`` or
 ``store_select``.
+
+Busy of ev_fix
+~~~~~~~~~~~~~~
+
+ev_seq_route holds a pass that would change the ev_fix configuration while its
+registered copy of ``fix_busy`` or its pass in flight is high. That covers every busy
+cycle only if ev_fix turns busy in the cycle after a request and never on its own.
+``formal-fix`` proves this of ev_fix of the default build, with every input free, in
+two properties. A request here is an ev_xform array request or a buffer-port write
+in FixCheck mode, the two inputs that feed its pipelines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Statement
+   * - ``busy_rise``
+     - ``busy_o`` rises only in the cycle after a request.
+   * - ``busy_recent``
+     - ``busy_o`` is high only within ``FixLatency`` (4) cycles of the last request.
+
+The cover task reaches busy rising after an array request and after a checked
+buffer write alone, busy four cycles after the last request, and busy falling again.
+That ev_xform sends those requests only while a pass is in flight is not proven. It
+is still the route's simulation assertion (busy outside the cover of the pass hold)
+that checks the whole chain in ``make test``. With a copy of ev_fix whose busy also
+included its failure flag, ``busy_recent`` failed at step 7.
 
 Stop and completion records in ev_wdma
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
