@@ -245,12 +245,25 @@ Weaknesses found by review
        ``record_order`` at 46 cycles, the depth of its covers, had reached cycle 30
        after 16 minutes at a load of 30 to 40, so bounding it would not be cheaper.
    * - smtbmc with yices on the ring harness
-     - ``quick_q2_r2`` run with smtbmc yices instead of bitwuzla reported a failure of
-       ``record_slot`` at step 19, on a trace where the record address has bit 39 set
-       while the completion ring base and ``CQ_PROD`` are zero, which ev_csr cannot
-       produce. The same task passes with bitwuzla. The harness had two extra lemma
-       assertions in that run. ``formal-wdma-cover`` and ``formal-bank-map`` use yices,
-       and this has not been followed up.
+     - Yices 2.7.0 returns wrong models on the ring harness. ``quick_q2_r2`` with
+       smtbmc yices in place of bitwuzla reports ``record_slot`` failing at step 19 in
+       about 35 s of process time, alike with the six lemmas of the abort and entry
+       groups, with the twelve ``lemma_ring_*`` added and with every lemma removed. In
+       each trace a fetch-error record of queue 1 is offered with address 2^63 while the
+       completion ring base and ``CQ_PROD`` are zero. The trace starts in reset, and
+       replayed from its own initial state with ``sim`` in Yosys it offers the same
+       record at address 0 and no assertion fails. With every input fixed to the trace
+       (``yosys-smtbmc --yw --check-witness``), bitwuzla 0.8.2 and Z3 find no failure and
+       yices still reports one, and the SMT-LIB query that smtbmc wrote for yices is
+       unsat at its last check for bitwuzla and Z3 but sat for yices. The trace is
+       therefore not reachable and the failure is the solver's. ``formal-wdma-cover``
+       and ``formal-bank-map`` run yices, and both results stand with bitwuzla. The
+       ev_wdma cover task run with smtbmc bitwuzla reaches all three covers, the record
+       taken after the acknowledgement at step 9 and the other two at step 11 (248 s of
+       process time against 51 to 72 s with yices), and the bank-map proofs pass 10 of
+       10 with bitwuzla. Both targets still run yices. A wrong model there would show
+       as a failed proof or as a cover reached on a trace that cannot happen, so a
+       change of either target should be checked with bitwuzla as well.
    * - ev_wdma stop proof
      - Bounded at 20 cycles (abc bmc3), and the record-data check at 13, because abc
        pdr had not decided it after 900 s. It tells a record write from a data write by
