@@ -1594,7 +1594,7 @@ the target. Depths count clock cycles from the start of reset.
      - none
    * - ``formal-ring``
      - ev_csr with models of the host, ev_rdma, ev_seq and ev_wdma
-     - 20 ``pdr_q2_r2`` proofs (abc pdr, unbounded), ``bmc_q2_r2`` (smtbmc bitwuzla, 32),
+     - 21 ``pdr_q2_r2`` proofs (abc pdr, unbounded), ``bmc_q2_r2`` (smtbmc bitwuzla, 32),
        ``bmc_q2_r4`` (40, and 36 in ``make formal-ci``), ``bmc_q3_r2`` (24),
        ``cover_q2_r2`` (46), ``cover_q2_r4`` (36)
      - 1,800 s, 3,600 s for ``bmc_q2_r2`` and ``bmc_q2_r4``
@@ -1617,9 +1617,14 @@ them (the scheduler's job state against the harness's outstanding job, and the q
 abort flag, enable and buffered descriptor against the harness's view), because abc pdr
 did not close either property alone once the next job could run beside the previous
 record. ``record_owner``, ``dispatch_enabled``, ``fetch_enabled`` and ``abort_forward``
-keep every ``lemma_*`` beside their property, and none of them needed a bound. The
-lemmas are also written as concurrent assertions, and ``make ring-sva`` passes with them
-at all three sizes.
+keep the abort, entry and enable lemmas beside their property, and none of them needed
+a bound. A fourth group, ``lemma_ring_*``, relates ev_csr's heads, tails, fetch
+register, buffered entries, enables, record engine and completion ring to the harness.
+It was written for ``dispatch_order``, ``fetch_slot``, ``dispatch_due``, ``fetch_due``
+and ``ack_due``, which are still bounded, because neither abc pdr nor k-induction
+closed any of them with every lemma (see the ring proofs' Results). The lemmas are
+also written as concurrent assertions, and ``make ring-sva`` passes with them at all
+three sizes.
 
 Pass and buffer ports
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1913,6 +1918,12 @@ time in seconds. The ``pdr_q2_r2`` tasks are unbounded.
      - none
      - 10 of 10 tasks PASS
      - 10 of 10 tasks PASS
+
+``pdr_q2_r2_dispatch_order`` and ``formal-fix`` were added after these runs and have not
+run inside ``make formal-ci``. Run alone, ``dispatch_order`` passed with every lemma in
+2,523 s (765 s of process time) at a load average of 15 to 28, which puts it beside
+``record_order`` among the longest tasks, so it starts second. ``formal-fix-prove`` and
+``formal-fix-cover`` passed in 14 and 13 s (7 s of process time each).
 
 ``bmc_q2_r4_ci`` run alone (niced, beside two other proofs at a load average of about
 30, with two more lemma assertions in the harness than it has now) passed in 656 s, 186
