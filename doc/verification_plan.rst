@@ -1683,9 +1683,10 @@ in FixCheck mode, the two inputs that feed its pipelines.
 
 The cover task reaches busy rising after an array request and after a checked
 buffer write alone, busy four cycles after the last request, and busy falling again.
-That ev_xform sends those requests only while a pass is in flight is not proven. It
-is still the route's simulation assertion (busy outside the cover of the pass hold)
-that checks the whole chain in ``make test``. With a copy of ev_fix whose busy also
+That ev_xform sends those requests only while a pass is in flight is not proven. The
+whole chain is still checked only by the router's simulation assertion (ev_fix busy
+outside the cover of the pass hold), in the top-level tests, because the ev_seq unit
+testbench ties ``fix_busy_i`` low. With a copy of ev_fix whose busy also
 included its failure flag, ``busy_recent`` failed at step 7.
 
 Stop and completion records in ev_wdma
@@ -1920,10 +1921,10 @@ time in seconds. The ``pdr_q2_r2`` tasks are unbounded.
      - 10 of 10 tasks PASS
 
 ``pdr_q2_r2_dispatch_order`` and ``formal-fix`` were added after these runs and have not
-run inside ``make formal-ci``. Run alone, ``dispatch_order`` passed with every lemma in
-2,523 s (765 s of process time) at a load average of 15 to 28, which puts it beside
-``record_order`` among the longest tasks, so it starts second. ``formal-fix-prove`` and
-``formal-fix-cover`` passed in 14 and 13 s (7 s of process time each).
+run inside ``make formal-ci``. Run alone from a copy of the proof file with the same task, ``dispatch_order`` passed
+with every lemma in 2,523 s (765 s of process time) at a load average of 15 to 28, which puts it beside
+``record_order`` among the longest tasks, so it starts second. ``make formal-fix`` passed, ``formal-fix-prove`` in 14 s and
+``formal-fix-cover`` in 13 s (7 s of process time each).
 
 ``bmc_q2_r4_ci`` run alone (niced, beside two other proofs at a load average of about
 30, with two more lemma assertions in the harness than it has now) passed in 656 s, 186
