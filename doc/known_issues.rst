@@ -58,7 +58,10 @@ Features not built
        (``tb-test-host_small_jobs``). The rdma change also lets a command that ends in
        the cycle of a stop keep its load_done (ev_rdma section, Stop and errors). The
        wait of ev_seq's router for ev_fix now rests on ev_fix turning busy only under a
-       pass in flight, which a simulation assertion checks and no proof does. Wires
+       pass in flight. ``make formal-fix`` proves the half of this that lies in ev_fix
+       (abc pdr, unbounded): its busy rises only in the cycle after a request and ends
+       within 4 cycles of the last one. That ev_xform makes requests only while a pass
+       is in flight is checked by a simulation assertion only. Wires
        that pass straight through a part (the Forney, scale, buffer-port and bad-row
        wires of ``loc``, for example) have 5 % of the cycle in that part and 5 % in its
        parent (see the implementation notes, Budgets at a cut), and ``loc`` meets them
@@ -223,10 +226,21 @@ Weaknesses found by review
      - Every task of ``make formal`` runs in ``make formal-ci``, and only ``bmc_q2_r4``
        is bounded shorter there (36 cycles, the depth of ``cover_q2_r4``, instead of
        40). The ring tasks ``abort_owner``, ``dispatch_entry``, ``record_owner``,
-       ``dispatch_enabled``, ``fetch_enabled`` and ``abort_forward`` are unbounded only
-       together with lemma assertions on ev_csr's internal state, which are proved in
-       the same task. The ev_wdma proof is bounded (20 cycles, and 13 for the record
-       data). In the ``make formal-ci`` of the last ``make ci`` every task passed in
+       ``dispatch_enabled``, ``fetch_enabled``, ``abort_forward`` and
+       ``dispatch_order`` are unbounded only together with lemma assertions on ev_csr's
+       internal state, which are proved in the same task. ``pdr_q2_r2_dispatch_order``
+       is new and passed with every lemma in 765 s of process time (2,523 s wall clock),
+       run alone from a copy of the proof file with the same task, not yet through
+       ``make formal-ring-pdr_q2_r2_dispatch_order`` or ``make formal-ci``. ``fetch_slot``,
+       ``dispatch_due``, ``fetch_due`` and ``ack_due`` are still bounded (32 cycles in
+       ``bmc_q2_r2``, 24 in ``bmc_q3_r2`` and 40 in ``bmc_q2_r4``, 36 in
+       ``make formal-ci``). abc pdr with every lemma proved ``dispatch_due`` and all
+       but two lemmas as separate outputs, but the task had no result when it was
+       stopped, and the other three did not close in shorter runs (see the ring proofs'
+       README, Results). k-induction (smtbmc bitwuzla, depth 4) with every
+       lemma fails its induction step on the lemmas for all five. ``make formal-fix``
+       is new in ``make formal-ci`` and passed in 14 s on its own. The ev_wdma proof is
+       bounded (20 cycles, and 13 for the record data). In the ``make formal-ci`` of the last ``make ci`` every task passed in
        1,873 s with 8 jobs beside the tests (load 8 to 10), against the aim of about 15
        minutes. ``record_order`` alone took 1,568 s there (1,167 s of process time), and
        it started only after ten other tasks, so it now starts first. A run of
@@ -242,12 +256,25 @@ Weaknesses found by review
        ``record_order`` at 46 cycles, the depth of its covers, had reached cycle 30
        after 16 minutes at a load of 30 to 40, so bounding it would not be cheaper.
    * - smtbmc with yices on the ring harness
-     - ``quick_q2_r2`` run with smtbmc yices instead of bitwuzla reported a failure of
-       ``record_slot`` at step 19, on a trace where the record address has bit 39 set
-       while the completion ring base and ``CQ_PROD`` are zero, which ev_csr cannot
-       produce. The same task passes with bitwuzla. The harness had two extra lemma
-       assertions in that run. ``formal-wdma-cover`` and ``formal-bank-map`` use yices,
-       and this has not been followed up.
+     - Yices 2.7.0 returns wrong models on the ring harness. ``quick_q2_r2`` with
+       smtbmc yices in place of bitwuzla reports ``record_slot`` failing at step 19 in
+       about 35 s of process time, alike with the six lemmas of the abort and entry
+       groups, with the twelve ``lemma_ring_*`` added and with every lemma removed. In
+       each trace a fetch-error record of queue 1 is offered with address 2^63 while the
+       completion ring base and ``CQ_PROD`` are zero. The trace starts in reset, and
+       replayed from its own initial state with ``sim`` in Yosys it offers the same
+       record at address 0 and no assertion fails. With every input fixed to the trace
+       (``yosys-smtbmc --yw --check-witness``), bitwuzla 0.8.2 and Z3 find no failure and
+       yices still reports one, and the SMT-LIB query that smtbmc wrote for yices is
+       unsat at its last check for bitwuzla and Z3 but sat for yices. The trace is
+       therefore not reachable and the failure is the solver's. ``formal-wdma-cover``
+       and ``formal-bank-map`` run yices, and both results stand with bitwuzla. The
+       ev_wdma cover task run with smtbmc bitwuzla reaches all three covers, the record
+       taken after the acknowledgement at step 9 and the other two at step 11 (248 s of
+       process time against 51 to 72 s with yices), and the bank-map proofs pass 10 of
+       10 with bitwuzla. Both targets still run yices. A wrong model there would show
+       as a failed proof or as a cover reached on a trace that cannot happen, so a
+       change of either target should be checked with bitwuzla as well.
    * - ev_wdma stop proof
      - Bounded at 20 cycles (abc bmc3), and the record-data check at 13, because abc
        pdr had not decided it after 900 s. It tells a record write from a data write by

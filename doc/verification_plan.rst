@@ -1594,7 +1594,7 @@ the target. Depths count clock cycles from the start of reset.
      - none
    * - ``formal-ring``
      - ev_csr with models of the host, ev_rdma, ev_seq and ev_wdma
-     - 20 ``pdr_q2_r2`` proofs (abc pdr, unbounded), ``bmc_q2_r2`` (smtbmc bitwuzla, 32),
+     - 21 ``pdr_q2_r2`` proofs (abc pdr, unbounded), ``bmc_q2_r2`` (smtbmc bitwuzla, 32),
        ``bmc_q2_r4`` (40, and 36 in ``make formal-ci``), ``bmc_q3_r2`` (24),
        ``cover_q2_r2`` (46), ``cover_q2_r4`` (36)
      - 1,800 s, 3,600 s for ``bmc_q2_r2`` and ``bmc_q2_r4``
@@ -1606,6 +1606,10 @@ the target. Depths count clock cycles from the start of reset.
      - ev_wdma of the layout build, inputs free, shard and status data zero
      - ``bmc`` (abc bmc3, 20), ``data`` (abc bmc3, 13), ``cover`` (smtbmc yices, 20)
      - 900 s
+   * - ``formal-fix``
+     - ev_fix of the default build, inputs free
+     - ``prove`` (abc pdr, unbounded), ``cover`` (smtbmc bitwuzla, 8)
+     - 300 s
 
 The ring proofs are described with their harness in ``dv/formal/ring/README.rst``.
 ``abort_owner`` and ``dispatch_entry`` keep a few lemmas on ev_csr's own state beside
@@ -1613,9 +1617,14 @@ them (the scheduler's job state against the harness's outstanding job, and the q
 abort flag, enable and buffered descriptor against the harness's view), because abc pdr
 did not close either property alone once the next job could run beside the previous
 record. ``record_owner``, ``dispatch_enabled``, ``fetch_enabled`` and ``abort_forward``
-keep every ``lemma_*`` beside their property, and none of them needed a bound. The
-lemmas are also written as concurrent assertions, and ``make ring-sva`` passes with them
-at all three sizes.
+keep the abort, entry and enable lemmas beside their property, and none of them needed
+a bound. A fourth group, ``lemma_ring_*``, relates ev_csr's heads, tails, fetch
+register, buffered entries, enables, record engine and completion ring to the harness.
+It was written for ``dispatch_order``, ``fetch_slot``, ``dispatch_due``, ``fetch_due``
+and ``ack_due``, which are still bounded, because neither abc pdr nor k-induction
+closed any of them with every lemma (see the ring proofs' Results). The lemmas are
+also written as concurrent assertions, and ``make ring-sva`` passes with them at all
+three sizes.
 
 Pass and buffer ports
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1650,6 +1659,35 @@ one pass at a time and ends only a pass it took, and that ev_seq reads coefficie
 only outside a pass on the parity buffer. Because the checker's pass record is set
 once per handshake, a grant that moved while a pass runs fails ``done_owner`` or
 ``store_select``.
+
+Busy of ev_fix
+~~~~~~~~~~~~~~
+
+ev_seq_route holds a pass that would change the ev_fix configuration while its
+registered copy of ``fix_busy`` or its pass in flight is high. That covers every busy
+cycle only if ev_fix turns busy in the cycle after a request and never on its own.
+``formal-fix`` proves this of ev_fix of the default build, with every input free, in
+two properties. A request here is an ev_xform array request or a buffer-port write
+in FixCheck mode, the two inputs that feed its pipelines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Statement
+   * - ``busy_rise``
+     - ``busy_o`` rises only in the cycle after a request.
+   * - ``busy_recent``
+     - ``busy_o`` is high only within ``FixLatency`` (4) cycles of the last request.
+
+The cover task reaches busy rising after an array request and after a checked
+buffer write alone, busy four cycles after the last request, and busy falling again.
+That ev_xform sends those requests only while a pass is in flight is not proven. The
+whole chain is still checked only by the router's simulation assertion (ev_fix busy
+outside the cover of the pass hold), in the top-level tests, because the ev_seq unit
+testbench ties ``fix_busy_i`` low. With a copy of ev_fix whose busy also
+included its failure flag, ``busy_recent`` failed at step 7.
 
 Stop and completion records in ev_wdma
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1881,6 +1919,12 @@ time in seconds. The ``pdr_q2_r2`` tasks are unbounded.
      - none
      - 10 of 10 tasks PASS
      - 10 of 10 tasks PASS
+
+``pdr_q2_r2_dispatch_order`` and ``formal-fix`` were added after these runs and have not
+run inside ``make formal-ci``. Run alone from a copy of the proof file with the same task, ``dispatch_order`` passed
+with every lemma in 2,523 s (765 s of process time) at a load average of 15 to 28, which puts it beside
+``record_order`` among the longest tasks, so it starts second. ``make formal-fix`` passed, ``formal-fix-prove`` in 14 s and
+``formal-fix-cover`` in 13 s (7 s of process time each).
 
 ``bmc_q2_r4_ci`` run alone (niced, beside two other proofs at a load average of about
 30, with two more lemma assertions in the harness than it has now) passed in 656 s, 186
