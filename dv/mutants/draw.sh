@@ -75,7 +75,9 @@ for spec in "$@"; do
   : >"$pool"
   for file in rtl/"$unit"/*.sv; do
     case $file in *_pkg.sv) continue ;; esac
-    # Logic lines up to the assertion section, no declarations or comments
+    # Logic lines up to the assertion section, no declarations or comments. The
+    # end of a _q name is spelled out, because awk has no word boundary (\b is a
+    # backspace to mawk and gawk).
     awk -v f="$file" '
       /^ *\/\/ *[Aa]ssertions/ { stop = 1 }
       stop { next }
@@ -83,7 +85,7 @@ for spec in "$@"; do
       /^ *(module|endmodule|import|input|output|inout|parameter|localparam|typedef|logic|wire|function|endfunction|`)/ { next }
       /(<=|=) *([0-9]*'"'"'[bdh]?[0-9a-fA-F_]+|'"'"'[01]) *;/ { next }
       /(==|!=|&&|\|\||[&|^+~-]|<|>|1.b[01]|.[01]|\(!)/ {
-        cls = ($0 ~ /valid|ready|state|count|done|busy|last|_q\b|if \(|case|idle|stop|error|full|empty|enable|_en/) ? "control" : "data"
+        cls = ($0 ~ /valid|ready|state|count|done|busy|last|_q([^A-Za-z0-9_$]|$)|if \(|case|idle|stop|error|full|empty|enable|_en/) ? "control" : "data"
         printf "%s\t%s\t%d\n", cls, f, FNR
       }' "$file" >>"$pool"
   done
