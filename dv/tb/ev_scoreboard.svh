@@ -146,7 +146,8 @@ class ev_scoreboard extends ev_mem_listener;
   endfunction
 
   // Address phases: read lines must be inputs, and write bursts to a job's
-  // outputs mark it as having written data
+  // outputs mark it as having written data. Which job a read belongs to is
+  // left to the write check.
   virtual function void address_accepted(bit is_write, ev_pkg::axi_ax_t ax, longint unsigned cycle);
     ev_job jobs[$];
     longint unsigned first = ax.addr >> 6;
@@ -155,13 +156,7 @@ class ev_scoreboard extends ev_mem_listener;
       bit claimed = 0;
       if (!is_write) begin
         if (in_rings(line)) continue;
-        foreach (jobs[j]) begin
-          if (jobs[j].prediction.read_lines.exists(line)) begin
-            claimed = 1;
-            jobs[j].started = 1;
-            if (jobs[j].first_read_cycle == 0) jobs[j].first_read_cycle = cycle;
-          end
-        end
+        foreach (jobs[j]) if (jobs[j].prediction.read_lines.exists(line)) claimed = 1;
         if (!claimed) begin
           ev_tb_log::error(name, $sformatf(
                            "read of line 0x%0h (AR addr 0x%0h len %0d) is no live job's input",
@@ -183,9 +178,11 @@ class ev_scoreboard extends ev_mem_listener;
   endfunction
 
   // Transfers as the write check charges them to jobs; descriptor fetches are
-  // no job's
+  // no job's. A read marks only the job that it is charged to, so a read of a
+  // line that another job may read as well starts no queued job.
   virtual function void burst_accepted(bit is_write, ev_axi_burst burst);
     ev_job jobs[$];
+    ev_job owner;
     live_jobs(jobs);
     if (is_write) begin
       writes.write_accepted(burst, jobs);
@@ -198,7 +195,10 @@ class ev_scoreboard extends ev_mem_listener;
     ) begin
       if (in_rings(line)) return;
     end
-    writes.read_accepted(burst, jobs);
+    owner = writes.read_accepted(burst, jobs);
+    if (owner == null) return;
+    owner.started = 1;
+    if (owner.first_read_cycle == 0) owner.first_read_cycle = burst.accept_cycle;
   endfunction
 
   virtual function void burst_completed(bit is_write, ev_axi_burst burst, longint unsigned cycle);

@@ -287,6 +287,9 @@ package ev_selftest_pkg;
     longint unsigned cq_base;
     int unsigned cq_entries = 2;
 
+    // Job charged with each read, by AR ID, null when none is
+    ev_job read_owner[int unsigned];
+
     function new(longint unsigned cq_base);
       this.cq_base = cq_base;
       check = new();
@@ -312,7 +315,7 @@ package ev_selftest_pkg;
 
     virtual function void burst_accepted(bit is_write, ev_axi_burst burst);
       if (is_write) check.write_accepted(burst, live);
-      else check.read_accepted(burst, live);
+      else read_owner[burst.ax.id] = check.read_accepted(burst, live);
     endfunction
 
     virtual function void burst_completed(bit is_write, ev_axi_burst burst, longint unsigned cycle);

@@ -28,9 +28,9 @@ endclass
 // memory have been dispatched, each queue's in ring order. A transfer is
 // charged to a job only when no other job that could be running may own it,
 // so a read of a line that a queued job shares with the running one proves
-// nothing. Reads are held to the same order: a read burst that only a job
-// unable to run may read is flagged. The byte values are the scoreboard's
-// business.
+// nothing. Reads are held to the same order line by line: a read burst with a
+// line that only jobs unable to run may read is flagged, and so is one that no
+// single job may read whole. The byte values are the scoreboard's business.
 class ev_write_check;
   string name = "write_check";
   int unsigned report_limit = 8;
@@ -192,44 +192,73 @@ class ev_write_check;
     return 0;
   endfunction
 
+  protected static function bit reads_line(ev_job job, longint unsigned line);
+    return job.prediction != null && job.prediction.read_lines.exists(line);
+  endfunction
+
   protected static function bit reads_burst(ev_job job, ev_axi_burst burst);
     longint unsigned first = burst.ax.addr >> 6;
-    if (job.prediction == null) return 0;
     for (longint unsigned line = first; line <= first + burst.ax.len; line++) begin
-      if (!job.prediction.read_lines.exists(line)) return 0;
+      if (!reads_line(job, line)) return 0;
     end
     return 1;
   endfunction
 
-  // Read burst taken: charged to the one job that could be running and may
-  // read every line of it. Only descriptors are fetched ahead of dispatch, so
-  // a burst that only a job unable to run yet may read is flagged. A burst
-  // that no live job may read is the scoreboard's to report.
-  function void read_accepted(ev_axi_burst burst, const ref ev_job live[$]);
+  // Read burst taken. Only descriptors are fetched ahead of dispatch, so every
+  // line of it must be one that a job able to run may read. A line that no
+  // live job may read is the scoreboard's to report. The burst is one job's
+  // transfer, so it is charged to the one job that could be running and may
+  // read all of it, and returned, or null when there is no such job.
+  function ev_job read_accepted(ev_axi_burst burst, const ref ev_job live[$]);
     ev_job candidates[$];
     ev_job owner;
     int unsigned owners = 0;
+    longint unsigned first = burst.ax.addr >> 6;
+    bit every_line_read = 1;
     running_candidates(live, candidates);
+
+    // Each line on its own
+    for (longint unsigned line = first; line <= first + burst.ax.len; line++) begin
+      ev_job reader = null;
+      bit runnable = 0;
+      foreach (live[j]) begin
+        if (!reads_line(live[j], line)) continue;
+        if (reader == null) reader = live[j];
+        if (contains(candidates, live[j])) runnable = 1;
+      end
+      if (reader == null) every_line_read = 0;
+      if (reader != null && !runnable) begin
+        report_not_running($sformatf(
+                           "read burst at 0x%0h (%0d beats) reads line 0x%0h of %s",
+                           burst.ax.addr,
+                           int'(burst.ax.len) + 1,
+                           line << 6,
+                           reader.describe()
+                           ), reader, live, candidates);
+        return null;
+      end
+    end
+
     foreach (candidates[c]) begin
       if (reads_burst(candidates[c], burst)) begin
         owner = candidates[c];
         owners++;
       end
     end
-    if (owners == 1) charge(burst, owner);
-    if (owners != 0) return;
-
-    foreach (live[j]) begin
-      if (reads_burst(live[j], burst)) begin
-        report_not_running($sformatf(
-                           "read burst at 0x%0h (%0d beats) of %s",
-                           burst.ax.addr,
-                           int'(burst.ax.len) + 1,
-                           live[j].describe()
-                           ), live[j], live, candidates);
-        return;
-      end
+    if (owners == 1) begin
+      charge(burst, owner);
+      return owner;
     end
+
+    // Every line is a runnable job's, but no one job may read them all
+    if (owners == 0 && every_line_read) begin
+      violation($sformatf(
+                "read burst at 0x%0h (%0d beats) runs over the inputs of several jobs, none of which may read all of it",
+                burst.ax.addr,
+                int'(burst.ax.len) + 1
+                ));
+    end
+    return null;
   endfunction
 
   // Live jobs whose output shard or status array holds the byte

@@ -104,13 +104,33 @@ module tb_selftest;
     probe.check.expected_faults = 0;
   endtask
 
+  // The job a read was charged to, against the one it belongs to
+  function automatic void expect_read_owner(ev_write_probe probe, int unsigned id, ev_job owner,
+                                            string what);
+    string seen = "no job";
+    if (probe.read_owner.exists(id) && probe.read_owner[id] != null) begin
+      seen = probe.read_owner[id].name;
+    end
+    if (!probe.read_owner.exists(id) || probe.read_owner[id] != owner) begin
+      ev_tb_log::error("selftest", $sformatf(
+                       "%s: read ID %0d charged to %s, expected %s",
+                       what,
+                       id,
+                       seen,
+                       (owner == null) ? "no job" : owner.name
+                       ));
+    end
+  endfunction
+
   // Write and read order on the memory's traffic. The running job and the job
   // queued behind it on another ring both read one line, and two more jobs wait
   // behind the running one on its own ring. The running job's own line and its
   // shard writes are legal. A write into the queued job's shard or a read of its
   // input while the running job still has a read open is not, though the
   // shared read came first, and neither is a read of the job two places behind
-  // the running one on its ring.
+  // the running one on its ring. A burst from the running job's line into the
+  // queued job's next line is flagged while the running job has a read open,
+  // and also while no transfer is open, because no one job may read all of it.
   task automatic write_check_faults();
     ev_write_probe probe = new(64'h5_0008_0000);
     ev_job running = ev_write_check::self_job(
@@ -129,6 +149,7 @@ module tb_selftest;
     after_next.ring_index = 2;
     running.prediction.may_read(64'h5_0002_0000, 64);
     queued.prediction.may_read(64'h5_0002_0000, 64);
+    queued.prediction.may_read(64'h5_0001_0040, 64);
     probe.add(running);
     probe.add(next);
     probe.add(after_next);
@@ -140,25 +161,39 @@ module tb_selftest;
     wait_idle("job reads", 20_000);
     manager.write(14, 64'h5_0000_0100, 2);
     expect_write_flagged(probe, "running job's shard", "");
+    expect_read_owner(probe, 12, null, "shared line before any job is seen");
+    expect_read_owner(probe, 13, running, "running job's own line");
 
     mem.read_latency_min = 200;
     mem.read_latency_max = 200;
     manager.read(15, 64'h5_0002_0000, 1);
     manager.read(16, 64'h5_0001_0000, 1);
     repeat (20) @(posedge clk);
+    manager.read(25, 64'h5_0002_0000, 1);
     manager.write(17, 64'h5_0000_1100, 1);
     expect_write_flagged(probe, "queued job's shard", "a job queued behind running");
+    expect_read_owner(probe, 25, running, "shared line while the running job has a read open");
 
     manager.read(19, 64'h5_0001_0000, 1);
     repeat (20) @(posedge clk);
     manager.read(20, 64'h5_0001_1000, 1);
     expect_write_flagged(probe, "queued job's input",
-                         "read burst at 0x500011000 (1 beats) of queued");
+                         "read burst at 0x500011000 (1 beats) reads line 0x500011000 of queued");
+
+    manager.read(22, 64'h5_0001_0000, 1);
+    repeat (20) @(posedge clk);
+    manager.read(23, 64'h5_0001_0000, 2);
+    expect_write_flagged(probe, "burst into the queued job's input",
+                         "read burst at 0x500010000 (2 beats) reads line 0x500010040 of queued");
     mem.read_latency_min = 2;
     mem.read_latency_max = 20;
 
     manager.read(21, 64'h5_0001_3000, 1);
     expect_write_flagged(probe, "input two places behind", "of after_next q0 slot 2");
+
+    manager.read(24, 64'h5_0001_0000, 2);
+    expect_write_flagged(probe, "burst over two jobs' inputs",
+                         "runs over the inputs of several jobs");
 
     manager.write(18, 64'h5_0004_0000, 1);
     expect_write_flagged(probe, "no buffer", "outside every live buffer");
