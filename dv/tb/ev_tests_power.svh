@@ -190,6 +190,10 @@ class ev_test_power_idle_gating extends ev_test_power_base;
   protected int unsigned misses[ev_pkg::NumGates];
   protected int unsigned stalls;
 
+  // Stalls of this mode are never made (+skip_stall=MODE). A run with it shows
+  // that a required stall that does not happen fails the test.
+  protected int skip_stall_mode = -1;
+
   function new(ev_env env);
     super.new(env, "power_idle_gating");
     budget = 3_000_000;
@@ -198,6 +202,9 @@ class ev_test_power_idle_gating extends ev_test_power_base;
   virtual function void configure();
     super.configure();
     mem.set_backpressure(70);
+    if ($value$plusargs("skip_stall=%d", skip_stall_mode)) begin
+      ev_tb_log::info(name, $sformatf("stalls with mode %0d are not made", skip_stall_mode));
+    end
   endfunction
 
   static function string gate_name(int unsigned gate);
@@ -267,6 +274,7 @@ class ev_test_power_idle_gating extends ev_test_power_base;
         end
         return;
       end
+      if (int'(mode) == skip_stall_mode) continue;
       if (mode == 0 && mem.outstanding_reads() != 0) break;
       if (mode == 1 && mem.outstanding_writes() != 0) break;
       if (mode == 2 && mem.outstanding_writes() != 0 && mem.outstanding_reads() == 0) break;
