@@ -181,7 +181,7 @@ class ev_scoreboard extends ev_mem_listener;
   // no job's. A read marks only the job that it is charged to, so a read of a
   // line that another job may read as well starts no queued job.
   virtual function void burst_accepted(bit is_write, ev_axi_burst burst);
-    ev_job jobs[$];
+    ev_job jobs  [$];
     ev_job owner;
     live_jobs(jobs);
     if (is_write) begin
