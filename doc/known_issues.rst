@@ -280,15 +280,19 @@ Weaknesses found by review
        run by time-out with no fault in the design.
    * - Write checks of the testbench
      - The write check takes each job's buffers from its descriptor and the running
-       job from the host interface's ordering, and holds reads to the same order.
+       job from the host interface's ordering, and holds every line of a read burst
+       to the same order.
        While no transfer is open, a write into or a read of the job queued directly
        behind the last running one cannot be told apart from that job's start, and is
        flagged only when the earlier job moves data again. No top-level run plants an
-       engine write into, or a read of, a queued job. A read burst is flagged only
-       when one queued job may read all of its lines, so a burst that runs from a line
-       of the running job into a line of a queued one passes. The scoreboard's
-       started flag, used for replaced slots and at the abort acknowledgement, still
-       marks every job that reads a shared line.
+       engine write into, or a read of, a queued job. A read marks as started only
+       the job that it is charged to. While no transfer is open, a read of a line
+       that the last running job and a job that may be dispatched next both may read
+       is charged to neither, because the next job can start before the bus shows
+       the earlier one's record, so such a job counts as started only from a
+       transfer of its own. A write burst still marks every live job with an output
+       byte in its lines. The line-by-line read check and the narrower started flag
+       have not yet been run in a top-level test, only in ``tb-selftest``.
    * - Checks the top-level tests do not make
      - The stop-state tests fail below a minimum of states stopped in, which leaves
        room for the one-cycle states that took a second try to be missed (see the
@@ -297,7 +301,10 @@ Weaknesses found by review
        other five go when the job ends first (all six came in the run of
        ``make tb-test-power_idle_gating``). The minimum was shown to fire by
        ``stop_states_delta`` run with ``+attempts=0``, which stops in no state. No
-       planted fault has shown the stall requirement firing. ``encode_perf`` and
+       design fault has shown the stall requirement firing. The test argument
+       ``+skip_stall=2`` never makes the stall, so that a run can show the failure,
+       but that run has not been made yet (see the verification plan, Checks of the
+       testbench). ``encode_perf`` and
        ``host_write_out`` print MISSED for a missed target without failing, as the
        verification plan states. No test makes an ev_rdma load whose rest is zero fill
        with no read in flight, or a stop that leaves a started burst in ev_wdma's burst

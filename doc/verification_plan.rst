@@ -66,7 +66,8 @@ failed. A run that crashes, times out or does not print that line fails.
        tests. The buffers are taken from the descriptors. A job with a transfer open
        is the running one, a job seen before the latest one has ended, and at most
        two jobs without a record in memory have been dispatched, each queue's in ring
-       order (host interface, Ordering). Read bursts are held to the same order.
+       order (host interface, Ordering). Read bursts are held to the same order,
+       line by line.
 
 Expected values are computed when a job is submitted, so a test submits a job that
 reads another job's output only after that job's record has been seen.
@@ -95,14 +96,22 @@ Checks made on every job
   strobed byte of the burst must lie inside it, so a burst that runs from one shard
   into the next, or a record write that spills into the next slot, fails even when
   the bytes themselves are right.
-* Every read burst that is not a descriptor fetch must be one that a job able to
-  run when its address is taken may read. Only descriptors are fetched ahead of
-  dispatch (host interface, Descriptor rings and Ordering), so a read of the
-  pointer list, a shard or the new data of a job that is still queued behind the
-  running one fails, and so does a read by a job after a later one has started. A
-  line that the running job may read as well proves nothing, and while no transfer
-  is open, a read by the job queued directly behind the last running one is taken
-  as that job's start.
+* Every line of a read burst that is not a descriptor fetch must be one that a job
+  able to run when the burst's address is taken may read. Only descriptors are
+  fetched ahead of dispatch (host interface, Descriptor rings and Ordering), so a
+  read of the pointer list, a shard or the new data of a job that is still queued
+  behind the running one fails, and so does a read by a job after a later one has
+  started. Each line is checked on its own, so a burst that runs from a line of the
+  running job into a line that only a queued job may read fails too. A burst is one
+  job's transfer, so it also fails when every line belongs to a job able to run but
+  no one of them may read all of it. A line that the running job may read as well
+  proves nothing, and while no transfer is open, a read by the job queued directly
+  behind the last running one is taken as that job's start.
+* A read counts as a job's traffic only when it is charged to that job: the one job
+  able to run that may read the whole burst. A read of a line that a queued job
+  shares with the running one is the running job's, so the queued job still counts
+  as not started when software replaces its slot or its queue's abort is
+  acknowledged.
 * The status array is written after the last shard write, and only with STATUS_EN.
 * A job stopped by an error or an abort may leave some outputs unwritten, but every
   byte that it did write must equal the predicted value, and nothing is written into
@@ -345,6 +354,8 @@ miss the first and repeat the second. They are on in every top-level test.
        read stall of the RECOVER job and the first of its six stalls with writes
        and no read in flight, which its last write-out makes certain. The other
        five may be missed when the job ends first, and the log gives how many came.
+       ``+skip_stall=MODE`` (0 reads, 1 writes, 2 writes and no read in flight) makes
+       no stall of that mode, so that a run can show a missed stall failing the test.
      -
    * - ``power_quiesce``
      - An idle block with one completion left unserviced, so that ``irq_o[2]`` is
@@ -1945,11 +1956,30 @@ write into the queued job's shard while the running job has a read open is flagg
 and so is a write outside every buffer. With each of the four write checks
 removed in turn from a copy of the testbench, ``tb-selftest`` failed.
 
-The same traffic plants two reads out of order: a read of the queued job's input
-while the running job has a read open, and a read of the input of the job two places
-behind the running one on its ring while no transfer is open. The check must flag
-each, once and with its own message. With the flag of such a read removed from a copy
-of the testbench, ``tb-selftest`` failed on both.
+The same traffic plants four reads out of order:
+
+* a read of the queued job's input while the running job has a read open,
+* a two-beat burst from the running job's line into the next line, which only the
+  queued job may read, while the running job has a read open,
+* the same burst while no transfer is open, which every line passes on its own but
+  no one job may read whole,
+* a read of the input of the job two places behind the running one on its ring while
+  no transfer is open.
+
+The check must flag each, once and with its own message. With the flag of such a read
+removed from a copy of the testbench, ``tb-selftest`` failed on the first and the last.
+The two bursts are what the check let through while it took a burst whole. On a copy
+of the testbench whose read check takes a burst whole again, ``tb-selftest`` failed on
+exactly these two ("flagged 0 faults, 1 planted") and flagged the other two reads.
+The self-test also checks which job each read is charged to. A read of the line that
+the running and the queued job share goes to neither before any job has moved data,
+and to the running job while it has a read open, and the running job's own line goes
+to it.
+
+The stall requirement of ``power_idle_gating`` is to be shown firing by a run of the
+test with ``+skip_stall=2``, which never makes a stall with writes and no read in flight
+and so must fail with "the planned stall with writes and no read in flight never
+happened". That run has not been made yet, so the requirement has not been seen firing.
 
 That the top-level tests
 can fail on a design fault is shown by the mutant runs (``make mutants``), which
@@ -1973,6 +2003,13 @@ Not covered yet
   the strobes inside a shard to be contiguous. While no transfer is open, a write into
   or a read of the job queued directly behind the last running one is taken as that
   job's start.
+* While no transfer is open, a read of a line that both the last running job and a
+  job that may be dispatched next may read is charged to neither, and marks neither as
+  started. The host interface lets the next job start once the previous one has ended
+  and its record has been formed, which the bus does not show before the record's data
+  arrives, so in that time such a read can be either job's. A job whose reads are all
+  of this kind counts as started only from its first transfer that is its own alone.
+  A write burst still marks every live job with an output byte in its lines.
 * Write-out beats per cycle are printed by ``host_write_bursts`` and have no target.
 
 * The power tests read the clock enables, not the gated clocks, so a clock gate
