@@ -80,6 +80,23 @@ class ev_csr_cpl_event;
   longint unsigned response_cycle;
 endclass
 
+// Cycle watchdog of every wait. It ends the test at once, so that a hung wait is named
+// and not left to the test's cycle limit.
+class ev_csr_watchdog;
+  static string test_name = "regs";
+
+  // A read takes three cycles and a B follows its write strobe by one, and the port holds
+  // one access of each kind, so every handshake of the host's one access comes within a
+  // few cycles of hold_i low. The stand-ins' responses are taken as soon as they are valid.
+  static int unsigned port_limit = 16;
+
+  static function void expire(string what, longint unsigned bound);
+    ev_tb_log::error("watchdog", $sformatf("%s not seen within %0d cycles", what, bound));
+    $display("FAIL ev_csr %s: %0d errors", test_name, ev_tb_log::errors);
+    $finish;
+  endfunction
+endclass
+
 // Knobs shared by the models
 class ev_csr_knobs;
   int unsigned fetch_ready_pct = 70;
@@ -92,6 +109,21 @@ class ev_csr_knobs;
   int unsigned cpl_ready_pct = 70;
   int unsigned cpl_latency_min = 1;
   int unsigned cpl_latency_max = 16;
+
+  // Longest legal time from a doorbell to the response of the job's record with the
+  // stand-ins: the fetch, the job with an abort drain and the record at their longest
+  // latencies, and each of their handshakes waiting at its random ready. Twice that is
+  // allowed.
+  function longint unsigned job_limit();
+    int unsigned ready = fetch_ready_pct;
+    longint unsigned cycles;
+    if (job_ready_pct < ready) ready = job_ready_pct;
+    if (cpl_ready_pct < ready) ready = cpl_ready_pct;
+    if (ready == 0) ready = 1;
+    cycles = fetch_latency_max + job_length_max + abort_drain_max + cpl_latency_max +
+        4 * 16 * 100 / ready + 64;
+    return 2 * cycles;
+  endfunction
 endclass
 
 // Checks shared by the models, plus the reference state that they need
@@ -266,7 +298,15 @@ class ev_csr_host;
     while ($urandom_range(99) < stall_pct) @(negedge vif.clk_i);
   endtask
 
+  // Cycles of a handshake wait, leaving out those under the quiesce hold
+  task automatic port_wait(string what, inout int unsigned waited);
+    if (!vif.hold) waited++;
+    if (waited > ev_csr_watchdog::port_limit)
+      ev_csr_watchdog::expire(what, ev_csr_watchdog::port_limit);
+  endtask
+
   task automatic send_aw(bit [31:0] addr);
+    int unsigned waited = 0;
     random_stall();
     vif.axil_req.aw.addr  = addr;
     vif.axil_req.aw.prot  = 3'($urandom_range(7));
@@ -274,6 +314,7 @@ class ev_csr_host;
     forever begin
       #1;
       if (vif.axil_rsp.aw_ready) break;
+      port_wait("AWREADY", waited);
       @(negedge vif.clk_i);
     end
     @(negedge vif.clk_i);
@@ -282,6 +323,7 @@ class ev_csr_host;
   endtask
 
   task automatic send_w(bit [31:0] data, bit [3:0] strb);
+    int unsigned waited = 0;
     random_stall();
     vif.axil_req.w.data  = data;
     vif.axil_req.w.strb  = strb;
@@ -289,6 +331,7 @@ class ev_csr_host;
     forever begin
       #1;
       if (vif.axil_rsp.w_ready) break;
+      port_wait("WREADY", waited);
       @(negedge vif.clk_i);
     end
     @(negedge vif.clk_i);
@@ -298,6 +341,7 @@ class ev_csr_host;
 
   task automatic write(bit [31:0] addr, bit [31:0] data, output bit [1:0] resp,
                        input bit [3:0] strb = 4'hF);
+    int unsigned waited = 0;
     @(negedge vif.clk_i);
     fork
       send_aw(addr);
@@ -308,6 +352,7 @@ class ev_csr_host;
     forever begin
       #1;
       if (vif.axil_rsp.b_valid) break;
+      port_wait($sformatf("BVALID of the write to 0x%03h", addr), waited);
       @(negedge vif.clk_i);
     end
     resp = vif.axil_rsp.b_resp;
@@ -317,6 +362,7 @@ class ev_csr_host;
   endtask
 
   task automatic read(bit [31:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    int unsigned waited = 0;
     @(negedge vif.clk_i);
     random_stall();
     vif.axil_req.ar.addr  = addr;
@@ -325,15 +371,18 @@ class ev_csr_host;
     forever begin
       #1;
       if (vif.axil_rsp.ar_ready) break;
+      port_wait("ARREADY", waited);
       @(negedge vif.clk_i);
     end
     @(negedge vif.clk_i);
     vif.axil_req.ar_valid = 0;
+    waited = 0;
     random_stall();
     vif.axil_req.r_ready = 1;
     forever begin
       #1;
       if (vif.axil_rsp.r_valid) break;
+      port_wait($sformatf("RVALID of the read of 0x%03h", addr), waited);
       @(negedge vif.clk_i);
     end
     data = vif.axil_rsp.r.data;
@@ -391,6 +440,7 @@ class ev_csr_rdma;
   task automatic run();
     bit response_taken = 0;
     int response_index = -1;
+    int unsigned offered = 0;
     forever begin
       @(negedge vif.clk_i);
       if (!vif.rst_ni) begin
@@ -418,6 +468,9 @@ class ev_csr_rdma;
       end
       vif.fetch_rsp_valid = response_index >= 0;
       vif.fetch_rsp = (response_index >= 0) ? pending[response_index].rsp : '0;
+      offered = vif.fetch_rsp_valid ? offered + 1 : 0;
+      if (offered > ev_csr_watchdog::port_limit)
+        ev_csr_watchdog::expire("fetch_rsp_ready", ev_csr_watchdog::port_limit);
 
       vif.fetch_req_ready = $urandom_range(99) < knobs.fetch_ready_pct;
       #1;
@@ -463,6 +516,7 @@ class ev_csr_seq;
     longint unsigned finish;
     bit end_offered;
     bit end_taken;
+    longint unsigned offered_cycle;
     current = null;
     end_offered = 0;
     end_taken = 0;
@@ -535,7 +589,11 @@ class ev_csr_seq;
         vif.job_end = result;
         vif.job_end_valid = 1;
         end_offered = 1;
+        offered_cycle = vif.cycle;
       end
+      // The end waits at most for the record before it, which is then being written
+      if (end_offered && vif.cycle - offered_cycle > knobs.job_limit())
+        ev_csr_watchdog::expire("job_end_ready", knobs.job_limit());
       #1;
       end_taken = vif.job_end_valid && vif.job_end_ready;
     end
@@ -606,6 +664,8 @@ class ev_csr_wdma;
         vif.cpl_rsp.error = current.error;
         vif.cpl_rsp_valid = 1;
       end
+      if (vif.cycle > due + ev_csr_watchdog::port_limit)
+        ev_csr_watchdog::expire("cpl_rsp_ready", ev_csr_watchdog::port_limit);
       #1;
       response_taken = vif.cpl_rsp_valid && vif.cpl_rsp_ready;
     end

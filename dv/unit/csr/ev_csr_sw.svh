@@ -209,19 +209,20 @@ class ev_csr_sw;
     end
   endfunction
 
-  // Collect until every submitted descriptor has its record
-  task automatic drain(int unsigned timeout_cycles = 200000);
-    longint unsigned start = host.vif.cycle;
+  // Collect until every submitted descriptor has its record. Records come one at a time,
+  // so each must follow the one before it within the time of one job.
+  task automatic drain();
+    longint unsigned since = host.vif.cycle;
+    longint unsigned bound = 2 * rdma.knobs.job_limit();
     int unsigned count;
     while (!queue_idle_expected()) begin
       collect(count);
-      if (host.vif.cycle - start > timeout_cycles) begin
-        ev_tb_log::error("sw", $sformatf(
-                         "drain timed out with %0d records missing", outstanding_total()));
+      if (count != 0) since = host.vif.cycle;
+      if (host.vif.cycle - since > bound) begin
         foreach (expected[q])
         if (expected[q].size() != 0)
           ev_tb_log::error("sw", $sformatf("q%0d waits for slot %0d", q, expected[q][0].slot));
-        return;
+        ev_csr_watchdog::expire($sformatf("record of %0d missing", outstanding_total()), bound);
       end
       host.wait_cycles(8);
     end
@@ -231,17 +232,15 @@ class ev_csr_sw;
     host.read_ok(qreg(queue, ev_csr_regs_pkg::QRegStatus), value);
   endtask
 
-  task automatic wait_queue_status(int unsigned queue, int unsigned bit_index, bit level,
-                                   int unsigned timeout_cycles = 20000);
+  task automatic wait_queue_status(int unsigned queue, int unsigned bit_index, bit level);
     bit [31:0] value;
     longint unsigned start = host.vif.cycle;
     forever begin
       read_queue_status(queue, value);
       if (value[bit_index] == level) break;
-      if (host.vif.cycle - start > timeout_cycles) begin
-        ev_tb_log::error("sw", $sformatf(
-                         "q%0d status bit %0d never reached %0d", queue, bit_index, level));
-        break;
+      if (host.vif.cycle - start > rdma.knobs.job_limit()) begin
+        ev_csr_watchdog::expire($sformatf("q%0d status bit %0d at %0d", queue, bit_index, level),
+                                rdma.knobs.job_limit());
       end
     end
   endtask

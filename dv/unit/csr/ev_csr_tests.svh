@@ -1,6 +1,15 @@
 // ev_csr unit tests, selected by +TEST=<name>
 
-`define EV_POLL(cond) while (!(cond)) @(negedge vif.clk_i);
+// Wait for cond with a cycle watchdog of bound cycles
+`define EV_WAIT(what, bound, cond) \
+  begin \
+    longint unsigned since = vif.cycle; \
+    longint unsigned limit = (bound); \
+    while (!(cond)) begin \
+      if (vif.cycle - since > limit) ev_csr_watchdog::expire(what, limit); \
+      @(negedge vif.clk_i); \
+    end \
+  end
 
 class ev_csr_tests;
   virtual ev_csr_unit_if vif;
@@ -339,7 +348,7 @@ class ev_csr_tests;
       predicted.push_back(pick);
     end
 
-    sw.drain(total * 400 + 20000);
+    sw.drain();
     if (sb.jobs.size() != total)
       ev_tb_log::error("wrr", $sformatf("%0d jobs, expected %0d", sb.jobs.size(), total));
     foreach (sb.jobs[i]) begin
@@ -355,16 +364,17 @@ class ev_csr_tests;
 
   // Abort
 
-  task automatic wait_abort_done(int unsigned queue, int unsigned timeout_cycles = 5000);
+  // The acknowledgement waits for the running job's abort drain and record, or for the
+  // fetch in flight
+  task automatic wait_abort_done(int unsigned queue);
     bit [31:0] value;
     longint unsigned start = vif.cycle;
     forever begin
       host.read_ok(ev_csr_sw::qreg(queue, QRegIrqStatus), value);
       if (value[IrqAbortDoneBit]) break;
-      if (vif.cycle - start > timeout_cycles) begin
-        ev_tb_log::error("abort", $sformatf("q%0d abort never acknowledged", queue));
-        return;
-      end
+      if (vif.cycle - start > knobs.job_limit())
+        ev_csr_watchdog::expire($sformatf("abort acknowledgement of q%0d", queue),
+                                knobs.job_limit());
     end
     sw.read_queue_status(queue, value);
     if (value[QStatusAbortingBit] || value[QStatusEnabledBit] || value[QStatusRunningBit] ||
@@ -394,7 +404,7 @@ class ev_csr_tests;
     knobs.job_length_min = 3000;
     knobs.job_length_max = 3000;
     sw.submit(2, 4);
-    `EV_POLL(sb.jobs.size() == 1)
+    `EV_WAIT("dispatch of the first job", knobs.job_limit(), sb.jobs.size() == 1)
     sw.expected[2][0].may_abort = 1;
     host.wait_cycles(50);
     sw.set_queue_ctrl(2, 1, 0, 1);
@@ -419,7 +429,7 @@ class ev_csr_tests;
     jobs_before = sb.jobs.size();
     rdma.hold_responses = 1;
     sw.submit(5, 2);
-    `EV_POLL(rdma.outstanding[5] == 1)
+    `EV_WAIT("fetch of q5", knobs.job_limit(), rdma.outstanding[5] == 1)
     sw.set_queue_ctrl(5, 0, 0, 1);
     host.wait_cycles(40);
     sw.read_queue_status(5, value);
@@ -436,7 +446,7 @@ class ev_csr_tests;
     knobs.job_length_max = 800;
     jobs_before = sb.jobs.size();
     sw.submit(6, 3);
-    `EV_POLL(sb.jobs.size() == jobs_before + 1)
+    `EV_WAIT("dispatch of the q6 job", knobs.job_limit(), sb.jobs.size() == jobs_before + 1)
     sw.set_queue_ctrl(6, 0, 0);
     host.wait_cycles(1200);
     if (sb.jobs[jobs_before].aborted) ev_tb_log::error("abort", "disable aborted the job");
@@ -454,7 +464,7 @@ class ev_csr_tests;
       knobs.job_length_max = 40;
       sw.submit(7, 1);
       sw.expected[7][$].may_abort = 1;
-      `EV_POLL(sb.jobs.size() == jobs_before + 1)
+      `EV_WAIT("dispatch of the q7 job", knobs.job_limit(), sb.jobs.size() == jobs_before + 1)
       host.wait_cycles(30 + trial);
       sw.set_queue_ctrl(7, 0, 0, 1);
       wait_abort_done(7);
@@ -485,7 +495,8 @@ class ev_csr_tests;
       jobs_before = sb.jobs.size();
       knobs.fetch_ready_pct = 0;
       sw.submit(3, 1);
-      `EV_POLL(vif.fetch_req_valid && vif.fetch_req.queue == 3)
+      `EV_WAIT("fetch request of q3", knobs.job_limit(),
+               vif.fetch_req_valid && vif.fetch_req.queue == 3)
       sw.submit(4, 1);
       host.wait_cycles(4);
       host.stall_pct = 0;
@@ -525,7 +536,7 @@ class ev_csr_tests;
     sw.global_enable(1);
     sw.submit(3, 5);
     sw.submit(4, 5);
-    `EV_POLL(vif.irq[3])
+    `EV_WAIT("halt interrupt of q3", 10 * knobs.job_limit(), vif.irq[3])
     host.wait_cycles(300);
     sw.read_queue_status(3, value);
     if (!value[QStatusHaltedBit] || value[QStatusEnabledBit])
@@ -567,7 +578,7 @@ class ev_csr_tests;
     sw.submit(0, 3, 0);
     sw.expected[0].pop_front();  // its record is lost
     sw.ring_doorbell(0);
-    `EV_POLL(vif.irq[1])
+    `EV_WAIT("global error interrupt", 3 * knobs.job_limit(), vif.irq[1])
     knobs.cpl_latency_min = 1;
     knobs.cpl_latency_max = 16;
     knobs.job_length_min  = 4;
@@ -598,7 +609,7 @@ class ev_csr_tests;
     plan = sb.plan_of(sw.expected[1][0].tag);
     plan.status_write_error = 1;
     sw.submit(1, 1);
-    `EV_POLL(vif.irq[1])
+    `EV_WAIT("global error interrupt", 2 * knobs.job_limit(), vif.irq[1])
     sw.collect(count);
     if (count != 1) ev_tb_log::error("write_errors", "record missing after a status write error");
     host.read_ok(RegError, value);
@@ -656,10 +667,11 @@ class ev_csr_tests;
       timeout_ticks = $urandom_range(40, 1);
       host.write_ok(ev_csr_sw::qreg(1, QRegCoal), (timeout_ticks << QCoalTimeoutShift) | 200);
       sw.submit(1, 1);
-      `EV_POLL(sb.records.size() == records_before + 1)
-      `EV_POLL(sb.records[records_before].response_cycle != 0)
+      `EV_WAIT("record of q1", knobs.job_limit(), sb.records.size() == records_before + 1)
+      `EV_WAIT("record response of q1", knobs.job_limit(),
+               sb.records[records_before].response_cycle != 0)
       response_cycle = sb.records[records_before].response_cycle;
-      while (!vif.irq[1]) @(negedge vif.clk_i);
+      `EV_WAIT("coalescing timeout of q1", CoalTickCycles * timeout_ticks + 16, vif.irq[1])
       rise_cycle = vif.cycle;
       if (rise_cycle - response_cycle < CoalTickCycles * (timeout_ticks - 1) + 1 ||
           rise_cycle - response_cycle > CoalTickCycles * timeout_ticks + 4 + 2)
@@ -713,7 +725,7 @@ class ev_csr_tests;
     fork
       host.write(ev_csr_sw::qreg(0, QRegCoal), 32'h5, resp);
       begin
-        `EV_POLL(vif.axil_req.aw_valid || vif.axil_req.w_valid)
+        `EV_WAIT("host's write valids", 1000, vif.axil_req.aw_valid || vif.axil_req.w_valid)
         #1;
         if (vif.axil_pending) ev_tb_log::error("hold", "held-off access seen as pending");
         repeat (30) begin
@@ -722,7 +734,7 @@ class ev_csr_tests;
             ev_tb_log::error("hold", "write taken under hold");
         end
         vif.hold = 0;
-        `EV_POLL(vif.axil_rsp.b_valid)
+        `EV_WAIT("BVALID after the hold", ev_csr_watchdog::port_limit, vif.axil_rsp.b_valid)
         if (!vif.axil_pending) ev_tb_log::error("hold", "write in the port not seen as pending");
       end
     join
@@ -737,7 +749,7 @@ class ev_csr_tests;
     end
     host.send_w(32'h6, 4'hF);
     vif.axil_req.b_ready = 1;
-    `EV_POLL(vif.axil_rsp.b_valid)
+    `EV_WAIT("BVALID of the late data", ev_csr_watchdog::port_limit, vif.axil_rsp.b_valid)
     @(negedge vif.clk_i);
     vif.axil_req.b_ready = 0;
     host.accesses++;
@@ -746,7 +758,7 @@ class ev_csr_tests;
     // a fetch may return under hold, but nothing is dispatched or fetched
     rdma.hold_responses = 1;
     sw.submit(0, 3);
-    `EV_POLL(rdma.outstanding[0] == 1)
+    `EV_WAIT("fetch of q0", knobs.job_limit(), rdma.outstanding[0] == 1)
     jobs_before = sb.jobs.size();
     fetches_before = rdma.fetches;
     @(negedge vif.clk_i);
@@ -808,18 +820,12 @@ class ev_csr_tests;
       vif.axil_req.ar.addr = RegId;
       vif.axil_req.ar_valid = 1;
       vif.axil_req.r_ready = 1;
-      forever begin
-        #1;
-        if (vif.axil_rsp.ar_ready) break;
-        @(negedge vif.clk_i);
-      end
+      #1;
+      `EV_WAIT("ARREADY after reset", ev_csr_watchdog::port_limit, vif.axil_rsp.ar_ready)
       @(negedge vif.clk_i);
       vif.axil_req.ar_valid = 0;
-      forever begin
-        #1;
-        if (vif.axil_rsp.r_valid) break;
-        @(negedge vif.clk_i);
-      end
+      #1;
+      `EV_WAIT("RVALID after reset", ev_csr_watchdog::port_limit, vif.axil_rsp.r_valid)
       if (vif.axil_rsp.r.data != IdValue || vif.axil_rsp.r.resp != ev_pkg::AxiRespOkay)
         ev_tb_log::error("reset", "first read after reset");
       @(negedge vif.clk_i);
@@ -883,7 +889,7 @@ class ev_csr_tests;
       end
       sw.collect(count);
     end
-    sw.drain(500000);
+    sw.drain();
     check_idle_pointers();
   endtask
 

@@ -82,6 +82,7 @@ module tb_ev_csr;
     int unsigned timeout_cycles;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
     if (!$value$plusargs("TIMEOUT=%d", timeout_cycles)) timeout_cycles = 2000000;
+    ev_csr_watchdog::test_name = test_name;
 
     unit_if.rst_ni = 0;
     unit_if.axil_req = '0;

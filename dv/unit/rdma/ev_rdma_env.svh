@@ -125,6 +125,7 @@ class ev_rdma_env;
   int unsigned desc_checked;
   int unsigned lookups_checked;
   bit check_data = 1;
+  string test_name = "aligned";
 
   // Background descriptor fetches and pointer lookups
   bit desc_enable;
@@ -174,6 +175,64 @@ class ev_rdma_env;
     @(posedge vif.clk_i);
     #(DriveDelay);
   endtask
+
+  // Cycle watchdog
+
+  // Ends the test at once, so that a hung wait is named and not left to the cycle limit
+  function void expire(string what, longint unsigned bound);
+    ev_tb_log::error(name, $sformatf("watchdog: %s within %0d cycles", what, bound));
+    $display("tb_ev_rdma %s: FAIL", test_name);
+    $finish;
+  endfunction
+
+  function void watchdog(string what, longint unsigned since, longint unsigned bound);
+    if (ctrl.cycle - since > bound) expire(what, bound);
+  endfunction
+
+  // The slowest of the random readys that a load waits on, in percent
+  function int unsigned slowest_percent();
+    int unsigned value = spad.ready_percent;
+    if (mem.r_valid_percent < value) value = mem.r_valid_percent;
+    if (mem.ar_ready_percent < value) value = mem.ar_ready_percent;
+    return value == 0 ? 1 : value;
+  endfunction
+
+  // Reads already issued: every ID's burst of up to 64 beats returns within the longest
+  // latency, one beat per cycle on the R channel at its random valid
+  function longint unsigned drain_limit();
+    longint unsigned beats = longint'(Cfg.max_reads) * 64;
+    return 2 * (longint'(mem.read_latency_max) + 64 + beats * 100 / slowest_percent());
+  endfunction
+
+  // Longest legal run of one command at the test's settings. Its bursts wait the
+  // longest latency once per max_reads of them, every beat may take two writes and the
+  // pointer writer eight cycles, each at the slowest ready, and the walker steps a row
+  // per cycle. Twice that is allowed.
+  function longint unsigned load_limit(load_cmd_t cmd);
+    longint unsigned rows = cmd.row_count;
+    longint unsigned row_bytes = longint'(cmd.col_count) * SymBytes;
+    longint unsigned beats;
+    longint unsigned bursts;
+    longint unsigned cycles;
+    int unsigned cost = 2;
+    if (cmd.kind == ev_pkg::LoadPointers) begin
+      row_bytes = 8 * longint'(cmd.row_count);
+      rows = 1;
+      cost = 8;
+    end
+    beats = rows * (row_bytes / 64 + 2);
+    bursts = rows * (row_bytes / 4096 + 2);
+    cycles = (bursts + Cfg.max_reads - 1) / Cfg.max_reads * (mem.read_latency_max + 16) +
+        beats * cost * 100 / slowest_percent() + 8 * rows + 64;
+    return 2 * cycles;
+  endfunction
+
+  // A command waits for the commands ahead of it and for cancelled ones to drain
+  function longint unsigned queue_limit();
+    longint unsigned value = drain_limit();
+    foreach (pending[i]) if (!pending[i].cancelled) value += load_limit(pending[i].cmd);
+    return value;
+  endfunction
 
   // Job set-up
 
@@ -278,6 +337,8 @@ class ev_rdma_env;
 
   task send_load(load_cmd_t cmd, bit expect_error = 0, int unsigned expect_error_index = 0);
     ev_rdma_load load = new();
+    longint unsigned since;
+    longint unsigned bound;
     load.cmd = cmd;
     load.expect_error = expect_error;
     load.expect_error_index = expect_error_index;
@@ -285,10 +346,13 @@ class ev_rdma_env;
     drive_edge();
     vif.load_valid = 1;
     vif.load = cmd;
+    bound = queue_limit();
+    since = ctrl.cycle;
     pending.push_back(load);
     forever begin
       #(SampleDelay - DriveDelay);
       if (vif.load_ready) break;
+      watchdog($sformatf("load_ready for tag %0d", cmd.tag), since, bound);
       drive_edge();
     end
     load.accepted_cycle = ctrl.cycle;
@@ -297,34 +361,37 @@ class ev_rdma_env;
     vif.load = '0;
   endtask
 
-  // Cancelled commands never complete, so they leave the queue here
+  // Cancelled commands never complete, so they leave the queue here. Commands end in
+  // order, so each load_done must follow the one before it within the head's own limit.
   task wait_loads();
-    int unsigned guard = 0;
+    longint unsigned since = ctrl.cycle;
+    longint unsigned bound = 0;
+    int unsigned left = pending.size();
+    int unsigned head_tag;
     while (pending.size() != 0) begin
       if (pending[0].cancelled) begin
         void'(pending.pop_front());
         continue;
       end
-      @(posedge vif.clk_i);
-      guard++;
-      if (guard > 2000000) begin
-        ev_tb_log::error(name, $sformatf("%0d loads never completed", pending.size()));
-        return;
+      if (pending.size() != left || bound == 0) begin
+        since = ctrl.cycle;
+        bound = load_limit(pending[0].cmd) + drain_limit();
+        left = pending.size();
+        head_tag = pending[0].cmd.tag;
       end
+      @(posedge vif.clk_i);
+      watchdog($sformatf("load_done of tag %0d", head_tag), since, bound);
     end
   endtask
 
-  task wait_idle(int unsigned limit = 200000);
-    int unsigned guard = 0;
+  task wait_idle();
+    longint unsigned since = ctrl.cycle;
+    longint unsigned bound = queue_limit();
     forever begin
       @(posedge vif.clk_i);
       #(SampleDelay);
       if (vif.idle && mem.idle()) return;
-      guard++;
-      if (guard > limit) begin
-        ev_tb_log::error(name, "unit never went idle");
-        return;
-      end
+      watchdog("idle_o with the memory idle", since, bound);
     end
   endtask
 
@@ -421,14 +488,23 @@ class ev_rdma_env;
     end
   endfunction
 
+  // A mark waits only for the pointer writer, one entry per cycle of the whole list, and
+  // for the two cycles of the mark before it
+  function longint unsigned mark_limit();
+    return 2 * (longint'(job.n) + 16);
+  endfunction
+
   // A located row: the table entry gets its erased bit, the row joins the bad set
   task send_mark(int unsigned position);
+    longint unsigned since;
     drive_edge();
     vif.mark_valid = 1;
-    vif.mark_row   = row_t'(position);
+    vif.mark_row = row_t'(position);
+    since = ctrl.cycle;
     forever begin
       #(SampleDelay - DriveDelay);
       if (vif.mark_ready) break;
+      watchdog($sformatf("mark_ready for row %0d", position), since, mark_limit());
       drive_edge();
     end
     if (!job.erased(job.list_index(position))) located[position] = 1'b1;
@@ -445,6 +521,10 @@ class ev_rdma_env;
       #(SampleDelay);
       if (!vif.rst_ni) continue;
       if (vif.load_done_valid && vif.idle) ev_tb_log::error(name, "load_done while idle");
+      if (vif.idle && (mem.outstanding_reads() != 0 || mem.vif.req.ar_valid)) begin
+        ev_tb_log::error(name, $sformatf(
+                         "idle_o high with %0d reads outstanding", mem.outstanding_reads()));
+      end
       if (!vif.load_done_valid) continue;
       // A command that ends in the cycle of the stop still reports
       while (pending.size() != 0 && pending[0].cancelled) begin
@@ -492,6 +572,7 @@ class ev_rdma_env;
       ev_line_t line;
       logic [1:0] resp;
       int unsigned gap;
+      longint unsigned since;
       drive_edge();
       if (!desc_enable || !vif.rst_ni) continue;
       gap = $urandom_range(200, 0);
@@ -502,9 +583,11 @@ class ev_rdma_env;
       req.addr = desc_base + 64 * req.ring_index;
       vif.desc_req_valid = 1;
       vif.desc_req = req;
+      since = ctrl.cycle;
       forever begin
         #(SampleDelay - DriveDelay);
         if (vif.desc_req_ready || !vif.rst_ni) break;
+        watchdog("desc_req_ready", since, drain_limit());
         drive_edge();
       end
       line = mem.get_line(req.addr >> 6);
@@ -512,10 +595,13 @@ class ev_rdma_env;
       drive_edge();
       vif.desc_req_valid = 0;
       if (!vif.rst_ni) continue;
+      since = ctrl.cycle;
       forever begin
         vif.desc_rsp_ready = ($urandom_range(3, 0) != 0);
         #(SampleDelay - DriveDelay);
         if (!vif.rst_ni) break;
+        watchdog($sformatf("descriptor response of slot %0d", req.ring_index), since,
+                 drain_limit());
         if (vif.desc_rsp_valid && vif.desc_rsp_ready) begin
           rsp = vif.desc_rsp;
           if (rsp.queue != req.queue || rsp.ring_index != req.ring_index ||
@@ -542,8 +628,11 @@ class ev_rdma_env;
   protected task lookup_loop();
     int unsigned expected_index[$];
     bit holding = 0;
+    longint unsigned since = 0;
     forever begin
       drive_edge();
+      if (holding) watchdog("ptr_req_ready", since, mark_limit());
+      else since = ctrl.cycle;
       if (!holding) begin
         vif.ptr_req_valid = vif.rst_ni && lookup_enable && table_loaded &&
             ($urandom_range(3, 0) == 0);

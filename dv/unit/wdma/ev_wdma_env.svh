@@ -101,6 +101,7 @@ class ev_wdma_env;
   longint unsigned stop_cycle;
   bit stop_armed;
   bit allow_status_after_stop = 1;
+  string test_name = "rows";
 
   function new(ev_wdma_vif_t vif, virtual ev_axi_if axi, virtual ev_tb_ctrl_if ctrl);
     this.vif = vif;
@@ -153,6 +154,72 @@ class ev_wdma_env;
   task drive_edge();
     @(posedge vif.clk_i);
     #(DriveDelay);
+  endtask
+
+  // Cycle watchdog
+
+  // Ends the test at once, so that a hung wait is named and not left to the cycle limit
+  function void expire(string what, longint unsigned bound);
+    ev_tb_log::error(name, $sformatf("watchdog: %s within %0d cycles", what, bound));
+    $display("tb_ev_wdma %s: FAIL", test_name);
+    $finish;
+  endfunction
+
+  function void watchdog(string what, longint unsigned since, longint unsigned bound);
+    if (ctrl.cycle - since > bound) expire(what, bound);
+  endfunction
+
+  // The slowest of the random readys and gaps that a write waits on, in percent
+  function int unsigned slowest_percent();
+    int unsigned value = 100 - beat_gap_percent;
+    if (mem.aw_ready_percent < value) value = mem.aw_ready_percent;
+    if (mem.w_ready_percent < value) value = mem.w_ready_percent;
+    if (mem.b_valid_percent < value) value = mem.b_valid_percent;
+    if (spad_ready_percent < value) value = spad_ready_percent;
+    if (ptr_ready_percent < value) value = ptr_ready_percent;
+    return value == 0 ? 1 : value;
+  endfunction
+
+  // Bursts already started: every ID's burst of up to 64 beats is sent one beat per cycle
+  // at the W ready and answered within the longest latency
+  function longint unsigned drain_limit();
+    longint unsigned beats = longint'(Cfg.max_writes) * 64;
+    return 2 * (longint'(mem.write_latency_max) + 64 + beats * 100 / slowest_percent());
+  endfunction
+
+  // Longest legal run of one command at the test's settings. A row beat may make two
+  // bursts, the bursts wait the longest latency once per max_writes of them, and every
+  // beat may take its three lookup cycles and a cycle for each line at the slowest ready.
+  // Twice that is allowed.
+  function longint unsigned write_limit(write_cmd_t cmd);
+    longint unsigned beats;
+    longint unsigned bursts;
+    longint unsigned cycles;
+    if (cmd.kind == ev_pkg::WriteStatus) beats = (job.n + 63) / 64 + 1;
+    else beats = longint'(cmd.row_count) * ((cmd.col_count + EvBeatSyms - 1) / EvBeatSyms + 1);
+    bursts = 2 * beats;
+    cycles = (bursts + Cfg.max_writes - 1) / Cfg.max_writes * (mem.write_latency_max + 32) +
+        beats * 5 * 100 / slowest_percent() + 8 * longint'(cmd.row_count) + 64;
+    return 2 * cycles;
+  endfunction
+
+  // A command or beat waits for the commands ahead of it and for started bursts
+  function longint unsigned queue_limit();
+    longint unsigned value = drain_limit();
+    foreach (pending[i]) if (!pending[i].cancelled) value += write_limit(pending[i].cmd);
+    return value;
+  endfunction
+
+  // Queued ev_xform beats: after a stop they are taken and dropped, otherwise they run
+  // with the commands ahead of them
+  task wait_beats();
+    longint unsigned since = ctrl.cycle;
+    longint unsigned bound = queue_limit() +
+        2 * longint'(xform_beats.size()) * 100 / (100 - beat_gap_percent);
+    while (xform_beats.size() != 0) begin
+      @(posedge vif.clk_i);
+      watchdog($sformatf("%0d queued beats taken", xform_beats.size()), since, bound);
+    end
   endtask
 
   // Job set-up: shards with random bases and random background contents
@@ -244,6 +311,8 @@ class ev_wdma_env;
     ev_wdma_write write = new();
     int unsigned beats_per_row = (cmd.col_count + EvBeatSyms - 1) / EvBeatSyms;
     row_beat_t beats[$];
+    longint unsigned since;
+    longint unsigned bound;
     write.cmd = cmd;
     write.expect_error = expect_error;
     write.expect_error_index = expect_error_index;
@@ -310,10 +379,13 @@ class ev_wdma_env;
     drive_edge();
     vif.write_valid = 1;
     vif.write = cmd;
+    bound = queue_limit();
+    since = ctrl.cycle;
     pending.push_back(write);
     forever begin
       #(SampleDelay - DriveDelay);
       if (vif.write_ready) break;
+      watchdog($sformatf("write_ready for tag %0d", cmd.tag), since, bound);
       drive_edge();
     end
     drive_edge();
@@ -325,48 +397,48 @@ class ev_wdma_env;
   endtask
 
   // Acknowledgement of the last stop as the stop checker bound into the unit sees it
-  task wait_stop_acked(int unsigned limit = 200000);
-    int unsigned guard = 0;
+  task wait_stop_acked();
+    longint unsigned since = ctrl.cycle;
+    longint unsigned bound = queue_limit();
     forever begin
       @(posedge vif.clk_i);
       #(SampleDelay);
       if (vif.stop_acked) return;
-      guard++;
-      if (guard > limit) begin
-        ev_tb_log::error(name, "stop never acknowledged");
-        return;
-      end
+      watchdog("stop acknowledgement", since, bound);
     end
   endtask
 
-  // Cancelled commands never complete, so they leave the queue here
-  task wait_writes(int unsigned limit = 2000000);
-    int unsigned guard = 0;
+  // Cancelled commands never complete, so they leave the queue here. Commands end in
+  // order, so each write_done must follow the one before it within the head's own limit.
+  task wait_writes();
+    longint unsigned since = ctrl.cycle;
+    longint unsigned bound = 0;
+    int unsigned left = pending.size();
+    int unsigned head_tag;
     while (pending.size() != 0) begin
       if (pending[0].cancelled) begin
         void'(pending.pop_front());
         continue;
       end
-      @(posedge vif.clk_i);
-      guard++;
-      if (guard > limit) begin
-        ev_tb_log::error(name, $sformatf("%0d writes never completed", pending.size()));
-        return;
+      if (pending.size() != left || bound == 0) begin
+        since = ctrl.cycle;
+        bound = write_limit(pending[0].cmd) + drain_limit();
+        left = pending.size();
+        head_tag = pending[0].cmd.tag;
       end
+      @(posedge vif.clk_i);
+      watchdog($sformatf("write_done of tag %0d", head_tag), since, bound);
     end
   endtask
 
-  task wait_idle(int unsigned limit = 200000);
-    int unsigned guard = 0;
+  task wait_idle();
+    longint unsigned since = ctrl.cycle;
+    longint unsigned bound = queue_limit();
     forever begin
       @(posedge vif.clk_i);
       #(SampleDelay);
       if (vif.idle && mem.idle()) return;
-      guard++;
-      if (guard > limit) begin
-        ev_tb_log::error(name, "unit never went idle");
-        return;
-      end
+      watchdog("idle_o with the memory idle", since, bound);
     end
   endtask
 
@@ -383,6 +455,14 @@ class ev_wdma_env;
       #(SampleDelay);
       if (!vif.rst_ni) continue;
       if (vif.write_done_valid && vif.idle) ev_tb_log::error(name, "write_done while idle");
+      if (vif.idle && (mem.outstanding_writes() != 0 || axi.req.aw_valid || axi.req.w_valid)) begin
+        ev_tb_log::error(name, $sformatf(
+                         "idle_o high with %0d writes outstanding, AW valid %0d, W valid %0d",
+                         mem.outstanding_writes(),
+                         axi.req.aw_valid,
+                         axi.req.w_valid
+                         ));
+      end
       if (!vif.write_done_valid) continue;
       // The oldest command may end in the cycle of the stop, all of its writes answered
       if (pending.size() != 0 && pending[0].cancelled && pending[0].cancel_cycle == ctrl.cycle) begin
@@ -430,6 +510,8 @@ class ev_wdma_env;
   // Beats from ev_xform, in the order queued, with random gaps
   protected task xform_loop();
     bit holding = 0;
+    longint unsigned since = 0;
+    longint unsigned bound = 0;
     forever begin
       drive_edge();
       if (!vif.rst_ni) begin
@@ -437,7 +519,10 @@ class ev_wdma_env;
         vif.beat_valid = 0;
         continue;
       end
+      if (holding) watchdog("beat_ready", since, bound);
       if (!holding) begin
+        since = ctrl.cycle;
+        bound = queue_limit();
         if (xform_beats.size() != 0 && $urandom_range(99, 0) >= beat_gap_percent) begin
           vif.beat_valid = 1;
           vif.beat = xform_beats.pop_front();
@@ -453,6 +538,8 @@ class ev_wdma_env;
 
   protected task status_loop();
     bit holding = 0;
+    longint unsigned since = 0;
+    longint unsigned bound = 0;
     forever begin
       drive_edge();
       if (!vif.rst_ni) begin
@@ -460,7 +547,10 @@ class ev_wdma_env;
         vif.status_valid = 0;
         continue;
       end
+      if (holding) watchdog("status_ready", since, bound);
       if (!holding) begin
+        since = ctrl.cycle;
+        bound = queue_limit();
         if (status_beats.size() != 0 && $urandom_range(99, 0) >= beat_gap_percent) begin
           vif.status_valid = 1;
           vif.status = status_beats.pop_front();
@@ -478,6 +568,8 @@ class ev_wdma_env;
     spad_rd_rsp_t responses[$];
     longint unsigned due[$];
     bit holding = 0;
+    longint unsigned since = 0;
+    longint unsigned bound = 0;
     forever begin
       drive_edge();
       if (!vif.rst_ni) begin
@@ -489,7 +581,10 @@ class ev_wdma_env;
         continue;
       end
       vif.spad_rd_req_ready = ($urandom_range(99, 0) < spad_ready_percent);
+      if (holding) watchdog("spad_rd_rsp_ready", since, bound);
       if (!holding) begin
+        since = ctrl.cycle;
+        bound = queue_limit();
         vif.spad_rd_rsp_valid = (responses.size() != 0 && due[0] <= ctrl.cycle);
         if (vif.spad_rd_rsp_valid) vif.spad_rd_rsp = responses[0];
       end
@@ -536,12 +631,18 @@ class ev_wdma_env;
     end
   endtask
 
-  // Completion records into a small ring, some of them into an error range
+  // Completion records into a small ring, some of them into an error range. The record
+  // register is free again once the previous answer is taken, which this loop does
+  // itself, so its ready needs no more than the few cycles of the record states.
+  localparam int unsigned RecordReadyLimit = 16;
+
   protected task cpl_loop();
     int unsigned slot = 0;
     forever begin
       ev_pkg::cpl_write_req_t req;
       bit expect_error;
+      longint unsigned since;
+      longint unsigned bound;
       drive_edge();
       if (!cpl_enable || !vif.rst_ni) continue;
       repeat ($urandom_range(300, 0)) drive_edge();
@@ -554,17 +655,22 @@ class ev_wdma_env;
       slot = (slot + 1) % 16;
       vif.cpl_req_valid = 1;
       vif.cpl_req = req;
+      since = ctrl.cycle;
       forever begin
         #(SampleDelay - DriveDelay);
         if (vif.cpl_req_ready || !vif.rst_ni) break;
+        watchdog("cpl_req_ready", since, RecordReadyLimit);
         drive_edge();
       end
       drive_edge();
       vif.cpl_req_valid = 0;
+      since = ctrl.cycle;
+      bound = queue_limit();
       forever begin
         vif.cpl_rsp_ready = ($urandom_range(3, 0) != 0);
         #(SampleDelay - DriveDelay);
         if (!vif.rst_ni) break;
+        watchdog($sformatf("completion response for %0h", req.addr), since, bound);
         if (vif.cpl_rsp_valid && vif.cpl_rsp_ready) begin
           if (vif.cpl_rsp.error != expect_error) begin
             ev_tb_log::error(name, $sformatf(

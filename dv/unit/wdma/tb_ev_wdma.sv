@@ -94,6 +94,7 @@ module tb_ev_wdma;
     ctrl_if.rst_ni = 0;
     unit_if.rst_ni = 0;
     env = new(unit_if, axi_if, ctrl_if);
+    env.test_name = test_name;
     env.drive_idle();
     tests = new(env);
     env.start();
