@@ -299,11 +299,11 @@ Weaknesses found by review
        ``stop_states_delta`` run with ``+attempts=0``, which stops in no state. No
        planted fault has shown the stall requirement firing. ``encode_perf`` and
        ``host_write_out`` print MISSED for a missed target without failing, as the
-       verification plan states. No test makes an ev_rdma load whose rest is zero fill
-       with no read in flight, or a stop that leaves a started burst in ev_wdma's burst
-       FIFO before its AW with nothing else busy, so mutant rows 66 and 69 survive and
-       are waived (see the mutant table's README). The unit testbenches of ev_csr,
-       ev_rdma and ev_wdma bound their waits only by one cycle limit per test.
+       verification plan states. Mutant row 69 (the busy flag of ev_wdma's issue stage)
+       survives and is waived. It also survives ``wdma-unit-m16-stop_burst``, which stops
+       ev_wdma while a started burst waits in its issue stage with nothing else busy,
+       and we found no state in which the fault changes ``idle_o`` (see the mutant
+       table's README).
    * - Constant tables and flop arrays
      - ev_kes's s_r table (``Images`` in ev_kes_ctrl) is exactly 4,096 bits, the
        platform's memory limit, and the largest constant table that the memory check of

@@ -486,6 +486,62 @@ class ev_rdma_tests;
     if (env.marks_checked == 0) ev_tb_log::error(name, "no located row was marked");
   endtask
 
+  // A load that is zero fill alone, with no read of its own and none in flight. It must
+  // end with zeros in every column and all_zero set, and issue no AR.
+  task zero_only(load_cmd_t cmd);
+    longint unsigned bursts_before = env.mem.read_bursts;
+    if (env.mem.outstanding_reads() != 0) begin
+      ev_tb_log::error(name, "reads in flight before a zero-fill load");
+    end
+    env.send_load(cmd);
+    env.wait_loads();
+    if (env.mem.read_bursts != bursts_before) begin
+      ev_tb_log::error(
+          name, $sformatf(
+          "zero-fill load tag %0d issued %0d reads", cmd.tag, env.mem.read_bursts - bursts_before));
+    end
+  endtask
+
+  // Padding rows and columns past the end of the shard, first straight after a reset,
+  // before the scratchpad port has carried any data, then after a load with data
+  task test_zero_fill();
+    int unsigned lg_cols = max_lg_cols(64) > 8 ? 8 : max_lg_cols(64);
+    int unsigned width = 1 << lg_cols;
+    for (int unsigned round = 0; round < 4; round++) begin
+      int unsigned shard_bytes = 2 * $urandom_range(3 * width, width / 2);
+      int unsigned shard_cols = shard_bytes / SymBytes;
+      int unsigned past_end = (shard_cols + width - 1) / width * width;
+      ev_dma_job job = env.make_job(40, 3, shard_bytes, round % 2 == 0, 0, 0);
+      bit half = round % 2;
+      env.mem.set_fast();
+      env.spad.ready_percent = round % 2 == 0 ? 100 : 50;
+      if (round != 0) begin
+        env.drive_edge();
+        env.vif.rst_ni = 0;
+        env.pending.delete();
+        env.table_loaded = 0;
+        env.wait_cycles(5);
+        env.drive_edge();
+        env.vif.rst_ni = 1;
+        env.spad.clear();
+      end
+      env.start_job(job);
+      load_pointers();
+
+      // Rows n to N - 1, then columns past the end of the shard
+      zero_only(env.rows_cmd(half, lg_cols, job.n, 64 - job.n, 0, 0, width, 0, 1, next_tag()));
+      zero_only(env.rows_cmd(!half, lg_cols, 0, 16, 32, past_end, width, round % 2, 1, next_tag()));
+
+      // The same after rows with data
+      env.send_load(env.rows_cmd(half, lg_cols, 0, 8, 0, 0, width, 0, 1, next_tag()));
+      env.wait_loads();
+      env.wait_idle();
+      zero_only(env.rows_cmd(half, lg_cols, job.n + 4, 20, 8, 0, width, 1, 1, next_tag()));
+      zero_only(env.rows_cmd(!half, lg_cols, 24, 8, 0, past_end, width, 0, 1, next_tag()));
+      env.wait_idle();
+    end
+  endtask
+
   task run(string test_name);
     case (test_name)
       "aligned": test_aligned();
@@ -498,6 +554,7 @@ class ev_rdma_tests;
       "reset": test_reset();
       "rate": test_rate();
       "decode": test_decode();
+      "zero_fill": test_zero_fill();
       default: ev_tb_log::error(name, $sformatf("unknown test %s", test_name));
     endcase
   endtask

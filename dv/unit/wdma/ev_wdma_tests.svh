@@ -259,7 +259,7 @@ class ev_wdma_tests;
           ev_pkg::WriteStatus, ev_pkg::WriteSrcXform, 0, 0, 0, job.n, 0, 0, 0, 0, next_tag()));
       env.wait_writes();
       env.wait_idle();
-      while (env.xform_beats.size() != 0) env.wait_cycles(10);
+      env.wait_beats();
       env.wait_cycles(20);
       if (!env.vif.idle) ev_tb_log::error(name, "not idle after the stopped job drained");
       env.stop_armed = 0;
@@ -307,11 +307,78 @@ class ev_wdma_tests;
       env.cpl_enable = 0;
       env.wait_writes();
       env.wait_idle();
-      while (env.xform_beats.size() != 0) env.wait_cycles(10);
+      env.wait_beats();
       env.wait_cycles(20);
       env.stop_armed = 0;
       env.mem.set_fast();
       job = env.make_job(64, 4, 1024, 0);
+      env.start_job(job);
+      parity_tiles(job, 7, 0);
+      env.wait_idle();
+    end
+  endtask
+
+  // Stops swept over the cycles of one row of four beats on a shard that starts 34 bytes
+  // below a page, with nothing else in the unit. The first beat makes two one-line bursts
+  // and the others two-line bursts, so some stops find a burst whose AW is loaded and
+  // whose lines are still to come. Such a burst must send every beat and hold idle_o low
+  // until its B, and nothing may be written after the acknowledgement.
+  task test_stop_burst();
+    int unsigned lg_cols = LgBeatSyms + 2;
+    int unsigned caught = 0;
+    env.mem.set_fast();
+    env.beat_gap_percent   = 0;
+    env.ptr_ready_percent  = 100;
+    env.spad_ready_percent = 100;
+    for (int unsigned offset = 0; offset < 48; offset++) begin
+      ev_dma_job job = env.make_job(16, 2, 1024, 0);
+      int unsigned index = job.list_index(0);
+      longint unsigned base = 64'h0000_0006_0000_0000 + 64'h4000 * offset + 64'h1000 - 34;
+      longint unsigned aw_beats = env.bytes_seen.aw_beats;
+      longint unsigned w_beats = env.mem.write_beats;
+      job.entries[index] = base;
+      env.mem.fill_random(base - 64, job.shard_bytes + 128);
+      env.start_job(job);
+      env.send_write(env.rows_cmd(
+                     ev_pkg::WriteRows,
+                     ev_pkg::WriteSrcXform,
+                     0,
+                     lg_cols,
+                     0,
+                     1,
+                     0,
+                     0,
+                     4 * EvBeatSyms,
+                     0,
+                     next_tag()
+                     ));
+      env.wait_cycles(offset);
+      env.stop_job();
+
+      // Seen one cycle after the stop, the AW loaded in its cycle is on the bus
+      if (env.axi.req.aw_valid || env.bytes_seen.aw_beats - aw_beats > env.mem.write_beats - w_beats)
+        caught++;
+      env.wait_stop_acked();
+      env.wait_idle();
+      env.wait_beats();
+      if (env.bytes_seen.aw_beats - aw_beats != env.mem.write_beats - w_beats) begin
+        ev_tb_log::error(name, $sformatf(
+                         "stop after %0d cycles: %0d beats in AWs, %0d W beats sent",
+                         offset,
+                         env.bytes_seen.aw_beats - aw_beats,
+                         env.mem.write_beats - w_beats
+                         ));
+      end
+      env.wait_writes();
+      env.wait_cycles(4);
+      env.stop_armed = 0;
+    end
+    $display("stop_burst: %0d of 48 stops found a started burst with beats to send", caught);
+    if (caught == 0) ev_tb_log::error(name, "no stop found a started burst with beats to send");
+
+    // A clean job after the stops
+    begin
+      ev_dma_job job = env.make_job(32, 3, 1024, 0);
       env.start_job(job);
       parity_tiles(job, 7, 0);
       env.wait_idle();
@@ -410,6 +477,7 @@ class ev_wdma_tests;
       "reset": test_reset();
       "rate": test_rate();
       "decode": test_decode();
+      "stop_burst": test_stop_burst();
       default: ev_tb_log::error(name, $sformatf("unknown test %s", test_name));
     endcase
   endtask
