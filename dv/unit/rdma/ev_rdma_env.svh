@@ -523,7 +523,10 @@ class ev_rdma_env;
       if (vif.load_done_valid && vif.idle) ev_tb_log::error(name, "load_done while idle");
       if (vif.idle && (mem.outstanding_reads() != 0 || mem.vif.req.ar_valid)) begin
         ev_tb_log::error(name, $sformatf(
-                         "idle_o high with %0d reads outstanding", mem.outstanding_reads()));
+                         "idle_o high with %0d reads outstanding, AR valid %0d",
+                         mem.outstanding_reads(),
+                         mem.vif.req.ar_valid
+                         ));
       end
       if (!vif.load_done_valid) continue;
       // A command that ends in the cycle of the stop still reports

@@ -33,7 +33,7 @@ define RDMA_RUN_RULE
 $(addprefix rdma-unit-$(1)-,$(RDMA_TESTS)): rdma-unit-$(1)-%: $(BUILD)/unit-rdma-$(1)/tb_ev_rdma
 	@log=$(BUILD)/unit-rdma-$(1)/$$*.log; \
 	timeout $(RDMA_TIMEOUT) $$< $(SIM_RUN_FLAGS) +TEST=$$* > $$$$log 2>&1; status=$$$$?; \
-	grep -E '^(ERROR|RATE|tb_ev_rdma)' $$$$log | sed 's/^/[$(1)] /'; \
+	grep -E '^(ERROR|RATE|tb_ev_rdma)|%Error|Assertion' $$$$log | sed 's/^/[$(1)] /'; \
 	if [ $$$$status -ne 0 ] || ! grep -q ': PASS$$$$' $$$$log; then \
 		echo "rdma-unit-$(1)-$$*: FAIL (exit $$$$status)"; exit 1; fi
 endef

@@ -33,7 +33,7 @@ define WDMA_RUN_RULE
 $(addprefix wdma-unit-$(1)-,$(WDMA_TESTS)): wdma-unit-$(1)-%: $(BUILD)/unit-wdma-$(1)/tb_ev_wdma
 	@log=$(BUILD)/unit-wdma-$(1)/$$*.log; \
 	timeout $(WDMA_TIMEOUT) $$< $(SIM_RUN_FLAGS) +TEST=$$* > $$$$log 2>&1; status=$$$$?; \
-	grep -E '^(ERROR|RATE|tb_ev_wdma)' $$$$log | sed 's/^/[$(1)] /'; \
+	grep -E '^(ERROR|RATE|tb_ev_wdma)|%Error|Assertion' $$$$log | sed 's/^/[$(1)] /'; \
 	if [ $$$$status -ne 0 ] || ! grep -q ': PASS$$$$' $$$$log; then \
 		echo "wdma-unit-$(1)-$$*: FAIL (exit $$$$status)"; exit 1; fi
 endef
