@@ -6,7 +6,7 @@ WDMA_TB_SRC = dv/unit/rdma/ev_dma_tb_pkg.sv dv/tb/ev_tb_ctrl_if.sv dv/tb/ev_axi_
 WDMA_DEPS = rtl/wdma/ev_wdma.f $(WDMA_RTL) $(WDMA_TB_SRC) $(FORMAL_BIND_WDMA) $(wildcard dv/unit/wdma/*.svh) \
 	dv/unit/rdma/ev_dma_job.svh dv/tb/ev_axi_mem.svh dv/tb/ev_tb_log.svh rtl/pkg/ev_typedef.svh
 WDMA_BUILDS = m16 m8 layout runs runs64
-WDMA_TESTS = rows sources pages errors stop reset rate decode
+WDMA_TESTS = rows sources pages errors stop reset rate decode stop_burst
 WDMA_TIMEOUT = 120
 
 # DMA_DEFINE_<build> comes from the ev_rdma fragment. The runs build is m16 with ev_xform
@@ -33,7 +33,7 @@ define WDMA_RUN_RULE
 $(addprefix wdma-unit-$(1)-,$(WDMA_TESTS)): wdma-unit-$(1)-%: $(BUILD)/unit-wdma-$(1)/tb_ev_wdma
 	@log=$(BUILD)/unit-wdma-$(1)/$$*.log; \
 	timeout $(WDMA_TIMEOUT) $$< $(SIM_RUN_FLAGS) +TEST=$$* > $$$$log 2>&1; status=$$$$?; \
-	grep -E '^(ERROR|RATE|tb_ev_wdma)' $$$$log | sed 's/^/[$(1)] /'; \
+	grep -E '^(ERROR|RATE|tb_ev_wdma)|%Error|Assertion' $$$$log | sed 's/^/[$(1)] /'; \
 	if [ $$$$status -ne 0 ] || ! grep -q ': PASS$$$$' $$$$log; then \
 		echo "wdma-unit-$(1)-$$*: FAIL (exit $$$$status)"; exit 1; fi
 endef
