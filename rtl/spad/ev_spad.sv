@@ -95,9 +95,21 @@ module ev_spad #(
   end
 
   assign dma_last_step = (dma_step == LastStep);
-  assign dma_wr_ready_o = dma_issue && dma_write && dma_last_step;
-  assign dma_rd_req_ready_o = dma_issue && !dma_write && dma_last_step;
-  assign read_start = dma_issue && !dma_write && !beat_busy_q;
+
+  // DMA readys
+  // With more than one step, a beat's last step always comes from the beat registers, so the
+  // readys are formed from them alone. This keeps the valids off the ready paths at a part cut.
+  if (Steps > 1) begin : g_ready_steps
+    logic beat_last_step;
+    assign beat_last_step = beat_busy_q && (step_q == LastStep);
+    assign dma_wr_ready_o = beat_last_step && beat_write_q;
+    assign dma_rd_req_ready_o = beat_last_step && !beat_write_q;
+  end else begin : g_ready_single_step
+    assign dma_wr_ready_o = dma_issue && dma_write && dma_last_step;
+    assign dma_rd_req_ready_o = dma_issue && !dma_write && dma_last_step;
+  end
+
+  assign read_start  = dma_issue && !dma_write && !beat_busy_q;
   assign dma_rsp_pop = dma_rd_rsp_valid_o && dma_rd_rsp_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
