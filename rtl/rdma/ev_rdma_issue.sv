@@ -194,11 +194,6 @@ module ev_rdma_issue #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !busy_q[IdIndexWidth'(alloc_id)])
   else $error("ev_rdma_issue: busy ID allocated");
 
-  a_free_busy_id :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_valid_i |-> busy_q[IdIndexWidth'(free_id_i)] && !(ar_valid_o && ar_o.id == free_id_i))
-  else $error("ev_rdma_issue: last beat for an ID that is not outstanding");
-
   a_desc_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       desc_req_valid_i && desc_req_ready_o |-> desc_req_i.addr[5:0] == '0)
@@ -212,4 +207,23 @@ module ev_rdma_issue #(
   a_ids_within_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) NumIds <= (1 << IdWidth))
   else $error("ev_rdma_issue: more reads in flight than IDs");
+
+`ifndef SYNTHESIS
+  // IDs whose AR is still in the queue, head or not
+  logic [NumIds-1:0] queued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      if (ar_valid_o && ar_ready_i) queued_q[IdIndexWidth'(ar_o.id)] <= 1'b0;
+      if (load) queued_q[IdIndexWidth'(alloc_id)] <= 1'b1;
+    end
+  end
+
+  a_free_busy_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_valid_i |-> busy_q[IdIndexWidth'(free_id_i)] && !queued_q[IdIndexWidth'(free_id_i)])
+  else $error("ev_rdma_issue: last beat for an ID that is not outstanding");
+`endif
 endmodule

@@ -313,7 +313,28 @@ module ev_rdma_ret #(
       pop && !look_q.last |-> count_q[look_q.id] != '1)
   else $error("ev_rdma_ret: burst longer than a 4 KiB page");
 
+`ifndef SYNTHESIS
+  // ID of the context in ctx_rd_i and in look_ctx_q
+  // ev_rdma_issue answers a context read in the next cycle, so ctx_rd_i belongs to the ID
+  // asked for one cycle earlier.
+  logic [IdWidth-1:0] ctx_rd_id_q;
+  logic [IdWidth-1:0] look_ctx_id_q;
+  logic [IdWidth-1:0] ctx_id;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_rd_id_q   <= '0;
+      look_ctx_id_q <= '0;
+    end else begin
+      ctx_rd_id_q <= ctx_rd_id_o;
+      if (look_fresh_q) look_ctx_id_q <= ctx_rd_id_q;
+    end
+  end
+
+  assign ctx_id = look_fresh_q ? ctx_rd_id_q : look_ctx_id_q;
+
   a_ctx_for_lookup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |=> look_valid_q && look_fresh_q)
-  else $error("ev_rdma_ret: beat in the lookup register without its context");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) look_valid_q |-> ctx_id == look_q.id)
+  else $error("ev_rdma_ret: beat in the lookup register with the context of another ID");
+`endif
 endmodule
