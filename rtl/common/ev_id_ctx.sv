@@ -1,7 +1,8 @@
 // AXI ID allocation and context table of a DMA unit.
-// A burst takes the lowest free ID when it is loaded into the address register, and
-// its context is written in the same cycle. The ID stays busy until the response
-// path frees it, and the context of any ID can be read at any time.
+// A burst takes the lowest free ID when it enters its unit's address stage (the AW
+// register of ev_wdma, the AR queue of ev_rdma), and its context is written in the same
+// cycle. The ID stays busy until the response path frees it, and the context of any ID
+// can be read at any time.
 
 module ev_id_ctx #(
     parameter int unsigned NumIds = 64,

@@ -682,7 +682,8 @@ module ev_rdma #(
   else $error("ev_rdma: load_done while idle");
 
   // A slot counts its reads on their IDs, and the beats that its freed IDs left in the
-  // lookup register, the realigner's skid and output registers and the write queue
+  // realigner's skid and output registers and the write queue. A beat in the lookup
+  // register still holds its ID, which is freed a cycle after the last beat leaves it.
   a_count_no_wrap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[head] |-> count_q[head] <= CountWidth'(Cfg.max_reads + 8))

@@ -373,8 +373,9 @@ module ev_wdma #(
   // The issue stage's flags are seen a cycle late as well, because the layout gives no
   // share of the cycle to a path from its part through this one to our outputs. A burst
   // offered to it sets them too, so they are never low while it holds anything. The ID
-  // that this cycle's B frees is left out, so that idle_o still rises in the cycle after
-  // the last B.
+  // that this cycle's B frees is left out, so that idle_o rises in the cycle after the
+  // completion record's B. A command whose last B comes at cycle B0 retires at B0 + 2,
+  // and idle_o then rises at B0 + 3.
   logic [Cfg.max_writes-1:0] ids_freed;
   always_comb begin
     ids_freed = '0;
