@@ -991,10 +991,10 @@ before any buffering unless the last column says otherwise.
      - ``synth-part-csr``, ``58c06f5``
    * - ``spad``
      - ``u_top.u_spad``
-     - 30,997
+     - 27,558
      - 32
-     - 
-     - before the decode units
+     - +445
+     - ``synth-part-spad``, ``61e573f``
    * - ``seq``
      - ``u_top.u_seq``
      - 29,534

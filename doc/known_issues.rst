@@ -45,7 +45,11 @@ Features not built
        ``rdma_align``, ``wdma`` and ``wdma_issue`` and those of ev_seq's pass port now
        have a flop at the cut, and each of these parts has positive worst setup slack
        after synthesis (see the implementation notes, Part sizes). These
-       parts have not been placed or routed since. ``seq`` still fails by 387.4 ps on
+       parts have not been placed or routed since. In ``spad``, whose DMA valids reached
+       both readys through the beat sequencer, the readys now come from the beat
+       registers alone when a beat takes more than one step (four in the layout build),
+       and the part has +445 ps after synthesis (``make synth-part-spad`` on
+       ``61e573f``, not placed or routed since). ``seq`` still fails by 387.4 ps on
        its buffer port (``make synth-part-seq`` on ``fffc88b``): ev_xform's request goes
        on to ev_kes's store without a flop (-352 ps), and the answers of ev_loc's and
        ev_kes's stores reach ev_xform through the router's response multiplexer
