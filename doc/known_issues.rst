@@ -212,9 +212,7 @@ Weaknesses found by review
    * - States the stop-state tests cannot reach
      - An abort cannot be made to arrive in ``StDecode`` or ``StStart``. It reaches
        the job control 5 cycles after the register write, and those states are over
-       within 3 cycles of dispatch. The reset samples of ``stop_states_reset`` all fall
-       before the job's first write, so tiles written before a reset are not exercised
-       there. In ``stop_states_recover`` and ``stop_states_repair`` ``CmpFwdLook`` is
+       within 3 cycles of dispatch. In ``stop_states_recover`` and ``stop_states_repair`` ``CmpFwdLook`` is
        reached but not stopped in, because the runner has left it by the stop pulse.
    * - Decode programs in the ev_seq unit testbench
      - The unit testbench ties off the ev_loc, ev_kes and ev_fix ports, so RECOVER,

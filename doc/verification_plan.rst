@@ -709,14 +709,29 @@ fails on its minimum.
      - 6 of the 6 REPAIR solve states. ``CmpSolve`` (one cycle) took two tries.
      - 5
    * - ``stop_states_reset``
-     - Reset with the memory in nine sampled states across the five job types, then
-       jobs on the same queue and on another queue. The reset waits for its state,
-       so every sample is reached.
-     - 9
+     - Reset with the memory in 15 samples, then jobs on the same queue and on
+       another queue. Nine sampled states across the five job types fall before the
+       job's first write. Four fall in the last tile once tile 0 is in memory (ENCODE
+       ``StTileFft``, DELTA ``RunScale``, RECOVER ``CmpDrain`` and REPAIR
+       ``CmpKes``), and two (ENCODE and RECOVER) once half of the lines of tile 0 are.
+       The reset waits for its sample, so every sample is reached.
+     - 15
 
 An abort cannot be made to arrive in ``StDecode`` or ``StStart``, because it reaches
 the job control 5 cycles after the register write and those states are over within
-3 cycles of dispatch. The reset samples all fall before the job's first write.
+3 cycles of dispatch.
+
+After each reset of ``stop_states_reset`` the host must read every global and queue
+register at its reset value, with ``qacceptn_o`` high and ``irq_o`` low, and no record
+or write burst may follow. The shards that the job may not write must be unchanged,
+and the next jobs must complete correctly as after a stop. The memory commits a write burst whole once its last beat
+has arrived and drops one still arriving at the reset, so the test records the lines
+committed before the reset. Each output byte must then hold the model's value when
+its line was committed and its old value otherwise, which makes every tile written
+before the reset hold the model's data. A sample that waits for tile 0 fails when
+tile 0 is not complete at the reset. The tile widths are those of the specification
+(ev_seq, Validation), with the parity buffer of the default build, because the
+build does not report its size.
 
 Note that a DELTA aborted in ``RunIdle`` completed ABORTED with DATA_WRITTEN set, and
 one of its 864 output lines, under a write burst that had been accepted, kept its old

@@ -45,6 +45,10 @@ virtual class ev_stop_states_test extends ev_decode_test;
   longint unsigned pulse_lead = 12;
   int unsigned attempts = 3;
 
+  // Further spans of a runner state tried when its middle span is missed
+  int unsigned span_retries = 2;
+  bit last_stopped;
+
   // The job controller's states are aimed at as well
   bit job_targets = 0;
 
@@ -82,6 +86,7 @@ virtual class ev_stop_states_test extends ev_decode_test;
     watch  = new();
     mem.listeners.push_back(watch);
     void'($value$plusargs("attempts=%d", attempts));
+    void'($value$plusargs("span_retries=%d", span_retries));
   endfunction
 
   // Fixed latencies and no backpressure, so that copies of one stripe run alike
@@ -593,8 +598,8 @@ virtual class ev_stop_states_test extends ev_decode_test;
   // last cycle of StStop (the stop pulse), StPointers and StRun when StStop is
   // entered from them.
   task aim(const ref ev_state_span_t trace[$], input bit is_job, input int state,
-           input string label);
-    int index = pick_span(trace, is_job, state);
+           input string label, input int span = -1);
+    int index = (span >= 0) ? span : pick_span(trace, is_job, state);
     longint target;
     longint fire_at;
     longint landed;
@@ -602,8 +607,9 @@ virtual class ev_stop_states_test extends ev_decode_test;
     bit stopped = 0;
     string where = "";
     string state_name = is_job ? job_state_name(state) : program_state_name(state);
+    last_stopped = 0;
     if (index < 0) return;
-    targets_reached++;
+    if (span < 0) targets_reached++;
     target  = (trace[index].first + trace[index].last) / 2;
     fire_at = target - longint'(is_job ? arrival_lead : pulse_lead);
     for (int attempt = 0; attempt < attempts && !stopped; attempt++) begin
@@ -642,13 +648,14 @@ virtual class ev_stop_states_test extends ev_decode_test;
           landed = longint'(spans[last].last) - shift;
           stopped = spans[last].program_state == state;
           where = $sformatf(
-              "runner in %s at the stop pulse, %s at StStop entry, %s",
+              "runner in %s at the stop pulse, %s at StStop entry, StStop of %0d cycles, %s",
               program_state_name(
                   spans[last].program_state
               ),
               program_state_name(
                   spans[first].program_state
               ),
+              spans[last].last - spans[first].first + 1,
               outcome(
                   victim
               )
@@ -674,9 +681,50 @@ virtual class ev_stop_states_test extends ev_decode_test;
                         ));
     end
     if (stopped) targets_stopped++;
-    summary.push_back(
-        $sformatf("%s %s (%s)", stopped ? "STOPPED" : "NOT STOPPED, reached", state_name, where));
+    last_stopped = stopped;
+    summary.push_back($sformatf(
+                      "%s %s%s (%s)",
+                      stopped ? "STOPPED" : "NOT STOPPED, reached",
+                      state_name,
+                      (span >= 0) ? $sformatf(
+                          " in its span %0d..%0d", trace[index].first, trace[index].last
+                      ) : "",
+                      where
+                      ));
   endtask
+
+  // A runner state missed in its middle span is aimed at in others, the
+  // longest first and then those nearest the middle, because the runner can
+  // leave a state before the stop pulse in one span and hold it in another
+  task aim_other_spans(const ref ev_state_span_t trace[$], input int state, input string label);
+    int tried = pick_span(trace, 0, state);
+    int others[$];
+    foreach (trace[i]) begin
+      if (i != tried && trace[i].job_state == JobRun && trace[i].program_state == state) begin
+        others.push_back(i);
+      end
+    end
+    for (int i = 0; i < others.size(); i++) begin
+      for (int j = i + 1; j < others.size(); j++) begin
+        if (span_before(trace, others[j], others[i], tried)) begin
+          int swap = others[i];
+          others[i] = others[j];
+          others[j] = swap;
+        end
+      end
+    end
+    for (int i = 0; i < others.size() && i < span_retries && !last_stopped; i++) begin
+      aim(trace, 0, state, label, others[i]);
+    end
+  endtask
+
+  function bit span_before(const ref ev_state_span_t trace[$], input int a, input int b,
+                           input int middle);
+    longint unsigned length_a = trace[a].last - trace[a].first;
+    longint unsigned length_b = trace[b].last - trace[b].first;
+    if (length_a != length_b) return length_a > length_b;
+    return ((a > middle) ? a - middle : middle - a) < ((b > middle) ? b - middle : middle - b);
+  endfunction
 
   // An abort timed to reach the job control in a state that does not look at
   // it: one copy, and where the stop was then taken
@@ -796,6 +844,7 @@ virtual class ev_stop_states_test extends ev_decode_test;
         continue;
       end
       aim(trace, 0, s, "abort");
+      if (!last_stopped) aim_other_spans(trace, s, "abort");
     end
 
     if (job_targets) begin
@@ -894,16 +943,224 @@ class ev_test_stop_states_verify extends ev_stop_states_test;
   endfunction
 endclass
 
-// Reset, with the memory, while a sample of the runner states is held, then
-// the same queue and another one take jobs again
-class ev_test_stop_states_reset extends ev_stop_states_test;
-  function new(ev_env env);
-    super.new(env, "stop_states_reset", ev_pkg::OpRepair);
-    min_stopped = 9;
+// Lines that the memory has committed, with the lanes written. The memory
+// commits a write burst whole once its last beat is in, and a reset drops a
+// burst still arriving.
+class ev_commit_watch extends ev_mem_listener;
+  ev_strb_t lanes[longint unsigned];
+  int unsigned commits;
+
+  virtual function void address_accepted(bit is_write, ev_pkg::axi_ax_t ax, longint unsigned cycle);
   endfunction
 
-  // Waits for the runner state inside StRun and resets in that cycle
-  task reset_in(bit [7:0] op, int state);
+  virtual function void write_beat(longint unsigned line, ev_line_t data, ev_strb_t strb,
+                                   logic [1:0] resp, longint unsigned beat_cycle);
+    if (resp != ev_pkg::AxiRespOkay) return;
+    lanes[line] = lanes.exists(line) ? (lanes[line] | strb) : strb;
+    commits++;
+  endfunction
+
+  function void clear();
+    lanes.delete();
+    commits = 0;
+  endfunction
+endclass
+
+// Reset, with the memory, while a sample of the runner states is held, then
+// the same queue and another one take jobs again. Some samples wait until the
+// job's first tile is in memory, or half of it, so that a reset also cuts a
+// job that has written.
+class ev_test_stop_states_reset extends ev_stop_states_test;
+  // When a sample resets
+  typedef enum {
+    BeforeWrite,
+    AfterFirstTile,
+    DuringFirstTile
+  } reset_point_e;
+
+  ev_commit_watch commits;
+
+  function new(ev_env env);
+    super.new(env, "stop_states_reset", ev_pkg::OpRepair);
+    min_stopped = 15;
+    commits = new();
+    mem.listeners.push_back(commits);
+  endfunction
+
+  // Tile width in symbols of each job type. The build does not report its
+  // parity buffer, so the default one is taken.
+  function int unsigned tile_columns(ev_job job);
+    int unsigned lg_n = ev_job_model::lg_ceil(job.n);
+    int unsigned encode_width = ev_pkg::EvCfgDefault.pbuf_symbols >> job.lg_t;
+    int unsigned lg_delta = (job.lg_t + 1 > 2) ? job.lg_t + 1 : 2;
+    case (job.opcode)
+      ev_pkg::OpEncode: return encode_width;
+      ev_pkg::OpDelta:
+      return (encode_width < (model.half_symbols >> lg_delta)) ? encode_width :
+          (model.half_symbols >> lg_delta);
+      default: return model.half_symbols >> lg_n;
+    endcase
+  endfunction
+
+  // Shards that every tile writes: the parity of ENCODE and DELTA, the
+  // erased shards of RECOVER and REPAIR. A shard that REPAIR locates is
+  // written only from its tile on.
+  function bit tile_shard(ev_job job, int unsigned index);
+    if (job.opcode inside {ev_pkg::OpEncode, ev_pkg::OpDelta})
+      return job.prediction.output_shard[index];
+    return job.erased[index];
+  endfunction
+
+  // Lines of those shards in tile t, and how many of them are committed
+  function void tile_lines(ev_job job, int unsigned tile, output int unsigned lines,
+                           output int unsigned committed);
+    longint unsigned tile_bytes = longint'(tile_columns(job)) * model.symbol_bytes();
+    longint unsigned first_byte = tile * tile_bytes;
+    longint unsigned last_byte = first_byte + tile_bytes - 1;
+    lines = 0;
+    committed = 0;
+    if (last_byte >= job.shard_bytes) last_byte = job.shard_bytes - 1;
+    foreach (job.shard_addr[i]) begin
+      if (!tile_shard(job, i)) continue;
+      for (
+          longint unsigned line = (job.shard_addr[i] + first_byte) >> 6;
+          line <= (job.shard_addr[i] + last_byte) >> 6;
+          line++
+      ) begin
+        lines++;
+        committed += commits.lanes.exists(line);
+      end
+    end
+  endfunction
+
+  function int unsigned tile_count(ev_job job);
+    longint unsigned tile_bytes = longint'(tile_columns(job)) * model.symbol_bytes();
+    return int'((job.shard_bytes + tile_bytes - 1) / tile_bytes);
+  endfunction
+
+  // Leading tiles whose every line is committed
+  function int unsigned tiles_written(ev_job job);
+    int unsigned lines;
+    int unsigned committed;
+    for (int unsigned tile = 0; tile < tile_count(job); tile++) begin
+      tile_lines(job, tile, lines, committed);
+      if (lines == 0 || committed != lines) return tile;
+    end
+    return tile_count(job);
+  endfunction
+
+  function bit at_point(ev_job job, reset_point_e point);
+    int unsigned lines;
+    int unsigned committed;
+    case (point)
+      AfterFirstTile: return tiles_written(job) >= 1;
+      DuringFirstTile: begin
+        tile_lines(job, 0, lines, committed);
+        return committed != lines && 2 * committed >= lines;
+      end
+      default: return 1;
+    endcase
+  endfunction
+
+  // Every output byte holds the model's value when the memory committed it
+  // before the reset, and its old value otherwise
+  function void check_reset_lines(ev_job victim, string label);
+    int unsigned wrong = 0;
+    int unsigned written = 0;
+    longint unsigned first_wrong = 0;
+    foreach (victim.prediction.out_mask[line]) begin
+      ev_line_t stored = mem.get_line(line);
+      for (int lane = 0; lane < 64; lane++) begin
+        bit committed = commits.lanes.exists(line) && commits.lanes[line][lane];
+        byte unsigned expected;
+        if (!victim.prediction.out_mask[line][lane]) continue;
+        if (committed) begin
+          expected = victim.prediction.out_data[line][lane*8+:8];
+          written++;
+        end else begin
+          expected = lines_before.exists(line) ? lines_before[line][lane*8+:8] : 8'h00;
+        end
+        if (stored[lane*8+:8] != expected && wrong++ == 0) first_wrong = (line << 6) + lane;
+      end
+    end
+    if (wrong != 0) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s: %0d output bytes differ from the model's (committed before the reset) or from their old value (not committed), the first at 0x%0h",
+                       label,
+                       wrong,
+                       first_wrong
+                       ));
+    end
+  endfunction
+
+  // What the host reads once the block is out of reset: every register at its
+  // reset value (host interface, Reset)
+  task check_registers(string label);
+    bit [31:0] value;
+    bit [31:0] global_regs[$] = '{
+        RegCtrl,
+        RegStatus,
+        RegError,
+        RegIrqLines,
+        RegCqBaseLo,
+        RegCqBaseHi,
+        RegCqSize,
+        RegCqProd,
+        RegCqCons
+    };
+    bit [31:0] global_values[$] = '{0, 0, 0, 0, 0, 0, 1, 1 << CqPhaseBit, 0};
+    bit [31:0] queue_regs[$] = '{
+        RegQBaseLo,
+        RegQBaseHi,
+        RegQSize,
+        RegQTail,
+        RegQHead,
+        RegQCtrl,
+        RegQStatus,
+        RegQCoal,
+        RegQIrqStatus,
+        RegQIrqEnable,
+        RegQPending
+    };
+    bit [31:0] queue_values[$] = '{0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0};
+    int unsigned wrong = 0;
+    if (env.ctrl.qacceptn !== 1'b1)
+      ev_tb_log::error(name, {label, ": qacceptn_o is low after reset"});
+    if (env.ctrl.irq != 0) ev_tb_log::error(name, {label, ": irq_o is not zero after reset"});
+    foreach (global_regs[i]) begin
+      host.read_reg(global_regs[i], value);
+      if (value != global_values[i] && wrong++ < 4) begin
+        ev_tb_log::error(name, $sformatf(
+                         "%s: register 0x%03h reads 0x%0h after reset, not 0x%0h",
+                         label,
+                         global_regs[i],
+                         value,
+                         global_values[i]
+                         ));
+      end
+    end
+    for (int q = 0; q < ev_pkg::NumQueues; q++) begin
+      foreach (queue_regs[i]) begin
+        host.read_reg(queue_reg(q, queue_regs[i]), value);
+        if (value != queue_values[i] && wrong++ < 4) begin
+          ev_tb_log::error(name, $sformatf(
+                           "%s: queue %0d register 0x%02h reads 0x%0h after reset, not 0x%0h",
+                           label,
+                           q,
+                           queue_regs[i],
+                           value,
+                           queue_values[i]
+                           ));
+        end
+      end
+    end
+    if (wrong > 4)
+      ev_tb_log::error(name, $sformatf("%s: %0d registers wrong after reset", label, wrong));
+  endtask
+
+  // Waits for the runner state inside StRun (any state when negative) at the
+  // given point of the job and resets in that cycle
+  task reset_in(bit [7:0] op, int state, reset_point_e point = BeforeWrite);
     ev_job victim;
     ev_job after;
     ev_job beside;
@@ -911,14 +1168,40 @@ class ev_test_stop_states_reset extends ev_stop_states_test;
     longint unsigned reset_cycle;
     longint unsigned first;
     int unsigned late;
+    int unsigned seen_commits;
+    int unsigned written_tiles;
+    int unsigned lines;
+    int unsigned committed;
+    bit ready;
     string label;
+    string when;
+    string suffix;
+    string state_label;
     opcode = op;
     take_image(make_template());
-    label  = $sformatf("%s in %s", op_name(op), program_state_name(state));
-    victim = copy_template($sformatf("reset_%s_%s", op_name(op), program_state_name(state)));
+    case (point)
+      AfterFirstTile: begin
+        when   = " after tile 0 is written";
+        suffix = "_after";
+      end
+      DuringFirstTile: begin
+        when   = " with half of tile 0 written";
+        suffix = "_during";
+      end
+      default: begin
+        when   = "";
+        suffix = "";
+      end
+    endcase
+    state_label = (state < 0) ? "any" : program_state_name(state);
+    label = $sformatf("%s in %s%s", op_name(op), (state < 0) ? "any state" : state_label, when);
+    victim = copy_template($sformatf("reset_%s_%s%s", op_name(op), state_label, suffix));
+    commits.clear();
     host.submit(victim, victim_queue);
     keep_lines(victim);
     start = env.ctrl.cycle;
+    seen_commits = 0;
+    ready = (point == BeforeWrite);
     do begin
       @(posedge env.ctrl.clk_i);
       #(SampleDelay);
@@ -927,13 +1210,19 @@ class ev_test_stop_states_reset extends ev_stop_states_test;
         host.wait_done(budget);
         return;
       end
-    end while (!(env.ctrl.job_state == JobRun && program_state() == state));
+      if (commits.commits != seen_commits) begin
+        seen_commits = commits.commits;
+        ready = at_point(victim, point);
+      end
+    end while (!(ready && env.ctrl.job_state == JobRun && (state < 0 || program_state() == state)));
     targets_reached++;
 
     // Reset asserted before the next edge, so the runner is reset in that
     // state, and after the sideband monitor has sampled the cycle
     host.service_enabled = 0;
     reset_cycle = env.ctrl.cycle;
+    written_tiles = tiles_written(victim);
+    tile_lines(victim, written_tiles, lines, committed);
     #(ClockPeriod - SampleDelay - DriveDelay);
     env.ctrl.rst_ni = 0;
     env.lite.drive_idle();
@@ -943,7 +1232,8 @@ class ev_test_stop_states_reset extends ev_stop_states_test;
     @(posedge env.ctrl.clk_i);
     #(DriveDelay);
     env.ctrl.rst_ni = 1;
-    env.wait_cycles(4);
+    env.wait_cycles(6);
+    check_registers(label);
     host.service_enabled = 1;
     host.setup();
     env.wait_cycles(2_000);
@@ -957,14 +1247,23 @@ class ev_test_stop_states_reset extends ev_stop_states_test;
           name, $sformatf(
           "%s: %0d write bursts after the reset, the first at 0x%0h", label, late, first));
     end
+    if (point == AfterFirstTile && written_tiles == 0) begin
+      ev_tb_log::error(name, {label, ": tile 0 was not in memory at the reset"});
+    end
     check_inputs_kept(victim);
-    check_written_lines(victim, start, reset_cycle);
+    check_reset_lines(victim, label);
     summary.push_back($sformatf(
-                      "RESET %s: %0d write bursts of the job before the reset, reset at cycle %0d",
+                      "RESET %s: %0d write bursts of the job before the reset, %0d of %0d tiles written and %0d of %0d lines of the next, reset at cycle %0d",
                       label,
                       watch.shard_bursts(
                           victim
                       ),
+                      written_tiles,
+                      tile_count(
+                          victim
+                      ),
+                      committed,
+                      lines,
                       reset_cycle
                       ));
 
@@ -984,6 +1283,12 @@ class ev_test_stop_states_reset extends ev_stop_states_test;
   virtual task body();
     start_host();
     if (!probes_here()) return;
+    if (model.half_symbols != ev_pkg::EvCfgDefault.half_symbols) begin
+      ev_tb_log::error(name, "the tile widths of the reset samples are those of the default build");
+      return;
+    end
+
+    // Before the job's first write
     reset_in(ev_pkg::OpEncode, 2);
     reset_in(ev_pkg::OpEncode, 1);
     reset_in(ev_pkg::OpDelta, 4);
@@ -993,6 +1298,15 @@ class ev_test_stop_states_reset extends ev_stop_states_test;
     reset_in(ev_pkg::OpRepair, 17);
     reset_in(ev_pkg::OpVerify, 8);
     reset_in(ev_pkg::OpVerify, 6);
+
+    // Once the job has written
+    reset_in(ev_pkg::OpEncode, 2, AfterFirstTile);
+    reset_in(ev_pkg::OpEncode, -1, DuringFirstTile);
+    reset_in(ev_pkg::OpDelta, 4, AfterFirstTile);
+    reset_in(ev_pkg::OpRecover, 11, AfterFirstTile);
+    reset_in(ev_pkg::OpRecover, -1, DuringFirstTile);
+    reset_in(ev_pkg::OpRepair, 13, AfterFirstTile);
+
     $display("MEASURE %s: %0d states reached, %0d reset in (minimum %0d)", name, targets_reached,
              targets_stopped, min_stopped);
     foreach (summary[i]) ev_tb_log::info(name, summary[i]);
