@@ -696,15 +696,15 @@ fails on its minimum.
      - 13 of the 13 VERIFY states. ``VerIdle`` (one cycle) took two tries.
      - 12
    * - ``stop_states_recover``
-     - 11 of the 12 decode tile states. ``CmpFwdLook`` was reached but missed in
-       three tries, because the runner has moved on to ``CmpFwdAct`` by the stop
-       pulse. ``CmpIdle`` and ``CmpFwdWait`` (one cycle each) took two tries. RECOVER
-       never enters the six solve states, because it has no solve.
-     - 9
+     - 12 of the 12 decode tile states. ``CmpFwdLook`` (one cycle) was missed in
+       three tries at its middle span and stopped in at the second try at the next
+       one (see below). ``CmpIdle`` (one cycle) took two tries. RECOVER never enters
+       the six solve states, because it has no solve.
+     - 10
    * - ``stop_states_repair``
-     - 11 of the 12 decode tile states, missed and retried as in
+     - 12 of the 12 decode tile states, missed and retried as in
        ``stop_states_recover``.
-     - 9
+     - 10
    * - ``stop_states_repair_solve``
      - 6 of the 6 REPAIR solve states. ``CmpSolve`` (one cycle) took two tries.
      - 5
@@ -720,6 +720,16 @@ fails on its minimum.
 An abort cannot be made to arrive in ``StDecode`` or ``StStart``, because it reaches
 the job control 5 cycles after the register write and those states are over within
 3 cycles of dispatch.
+
+A runner state that is missed in all tries at its middle span is aimed at in up to
+two more of its spans, the longest first and then those nearest the middle
+(``+span_retries`` sets the count). Each try prints the length of ``StStop``. In
+the decode tests the middle span of ``CmpFwdLook`` is the first chunk of the last
+tile, entered from ``CmpIdle``. There ``StStop`` lasted two cycles, and the runner was
+in ``CmpFwdAct`` by the stop pulse. In the next chunk's ``CmpFwdLook``, entered from
+``CmpFwdWait``, ``StStop`` lasted one cycle and the runner held the state. In the run
+of ``make tb-test-stop_states_recover`` this took 5 copies, and the same in
+``stop_states_repair``.
 
 After each reset of ``stop_states_reset`` the host must read every global and queue
 register at its reset value, with ``qacceptn_o`` high and ``irq_o`` low, and no record

@@ -694,8 +694,10 @@ virtual class ev_stop_states_test extends ev_decode_test;
   endtask
 
   // A runner state missed in its middle span is aimed at in others, the
-  // longest first and then those nearest the middle, because the runner can
-  // leave a state before the stop pulse in one span and hold it in another
+  // longest first and then those nearest the middle. The first CmpFwdLook of a
+  // decode tile is an example: StStop entered there lasts two cycles and the
+  // runner is in CmpFwdAct by the pulse, while the next chunk's CmpFwdLook
+  // holds under a one-cycle StStop.
   task aim_other_spans(const ref ev_state_span_t trace[$], input int state, input string label);
     int tried = pick_span(trace, 0, state);
     int others[$];
@@ -910,7 +912,7 @@ endclass
 class ev_test_stop_states_recover extends ev_stop_states_test;
   function new(ev_env env);
     super.new(env, "stop_states_recover", ev_pkg::OpRecover);
-    min_stopped = 9;
+    min_stopped = 10;
   endfunction
 
   virtual function string unreached_reason(int state);
@@ -924,7 +926,7 @@ class ev_test_stop_states_repair extends ev_stop_states_test;
   function new(ev_env env);
     super.new(env, "stop_states_repair", ev_pkg::OpRepair);
     last_state  = 11;
-    min_stopped = 9;
+    min_stopped = 10;
   endfunction
 endclass
 
