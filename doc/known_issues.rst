@@ -212,10 +212,11 @@ Weaknesses found by review
    * - States the stop-state tests cannot reach
      - An abort cannot be made to arrive in ``StDecode`` or ``StStart``. It reaches
        the job control 5 cycles after the register write, and those states are over
-       within 3 cycles of dispatch. ``CmpFwdLook`` cannot be stopped in at the first
-       chunk of the last decode tile, entered from ``CmpIdle``, because ``StStop``
-       lasts two cycles there and the runner is in ``CmpFwdAct`` by the stop pulse.
-       The decode stop-state tests stop it at the next chunk instead.
+       within 3 cycles of dispatch. At the first chunk of the last decode tile,
+       entered from ``CmpIdle``, ``CmpFwdLook`` was not stopped in in three tries.
+       Each ``StStop`` entered there lasted two cycles, and the runner was in
+       ``CmpFwdAct`` by the stop pulse. The decode stop-state tests stop it at the
+       next chunk instead, so the first chunk's case is not covered.
    * - Decode programs in the ev_seq unit testbench
      - The unit testbench ties off the ev_loc, ev_kes and ev_fix ports, so RECOVER,
        DELTA and REPAIR are tested at the top level only.
