@@ -734,11 +734,11 @@ of ``make tb-test-stop_states_recover`` this took 5 copies, and the same in
 After each reset of ``stop_states_reset`` the host must read every global and queue
 register at its reset value, with ``qacceptn_o`` high and ``irq_o`` low, and no record
 or write burst may follow. The shards that the job may not write must be unchanged,
-and the next jobs must complete correctly as after a stop. The memory commits a write burst whole once its last beat
-has arrived and drops one still arriving at the reset, so the test records the lines
-committed before the reset. Each output byte must then hold the model's value when
-its line was committed and its old value otherwise, which makes every tile written
-before the reset hold the model's data. A sample that waits for tile 0 fails when
+and the next jobs must complete correctly as after a stop. The memory commits a write
+burst whole once its last beat has arrived and drops one still arriving at the reset,
+so the test records the lines committed before the reset. Each output byte must then
+hold the model's value when its line was committed and its old value otherwise,
+which makes every tile written before the reset hold the model's data. A sample that waits for tile 0 fails when
 tile 0 is not complete at the reset. The tile widths are those of the specification
 (ev_seq, Validation), with the parity buffer of the default build, because the
 build does not report its size.
