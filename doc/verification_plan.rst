@@ -727,9 +727,9 @@ two more of its spans, the longest first and then those nearest the middle
 the decode tests the middle span of ``CmpFwdLook`` is the first chunk of the last
 tile, entered from ``CmpIdle``. There ``StStop`` lasted two cycles, and the runner was
 in ``CmpFwdAct`` by the stop pulse. In the next chunk's ``CmpFwdLook``, entered from
-``CmpFwdWait``, ``StStop`` lasted one cycle and the runner held the state. In the run
-of ``make tb-test-stop_states_recover`` this took 5 copies, and the same in
-``stop_states_repair``.
+``CmpFwdWait``, ``StStop`` lasted one cycle and the runner held the state. This took
+5 copies in a run of the ``tb-test-stop_states_recover`` build and flags, and the same
+in ``stop_states_repair``.
 
 After each reset of ``stop_states_reset`` the host must read every global and queue
 register at its reset value, with ``qacceptn_o`` high and ``irq_o`` low, and no record
