@@ -707,27 +707,52 @@ fails on its minimum.
      - 13 of the 13 VERIFY states. ``VerIdle`` (one cycle) took two tries.
      - 12
    * - ``stop_states_recover``
-     - 11 of the 12 decode tile states. ``CmpFwdLook`` was reached but missed in
-       three tries, because the runner has moved on to ``CmpFwdAct`` by the stop
-       pulse. ``CmpIdle`` and ``CmpFwdWait`` (one cycle each) took two tries. RECOVER
-       never enters the six solve states, because it has no solve.
-     - 9
+     - 12 of the 12 decode tile states. ``CmpFwdLook`` (one cycle) was missed in
+       three tries at its middle span and stopped in at the second try at the next
+       one (see below). ``CmpIdle`` (one cycle) took two tries. RECOVER never enters
+       the six solve states, because it has no solve.
+     - 10
    * - ``stop_states_repair``
-     - 11 of the 12 decode tile states, missed and retried as in
+     - 12 of the 12 decode tile states, missed and retried as in
        ``stop_states_recover``.
-     - 9
+     - 10
    * - ``stop_states_repair_solve``
      - 6 of the 6 REPAIR solve states. ``CmpSolve`` (one cycle) took two tries.
      - 5
    * - ``stop_states_reset``
-     - Reset with the memory in nine sampled states across the five job types, then
-       jobs on the same queue and on another queue. The reset waits for its state,
-       so every sample is reached.
-     - 9
+     - Reset with the memory in 15 samples, then jobs on the same queue and on
+       another queue. Nine sampled states across the five job types fall before the
+       job's first write. Four fall in the last tile once tile 0 is in memory (ENCODE
+       ``StTileFft``, DELTA ``RunScale``, RECOVER ``CmpDrain`` and REPAIR
+       ``CmpKes``), and two (ENCODE and RECOVER) once half of the lines of tile 0 are.
+       The reset waits for its sample, so every sample is reached.
+     - 15
 
 An abort cannot be made to arrive in ``StDecode`` or ``StStart``, because it reaches
 the job control 5 cycles after the register write and those states are over within
-3 cycles of dispatch. The reset samples all fall before the job's first write.
+3 cycles of dispatch.
+
+A runner state that is missed in all tries at its middle span is aimed at in up to
+two more of its spans, the longest first and then those nearest the middle
+(``+span_retries`` sets the count). Each try prints the length of ``StStop``. In
+the decode tests the middle span of ``CmpFwdLook`` is the first chunk of the last
+tile, entered from ``CmpIdle``. There ``StStop`` lasted two cycles, and the runner was
+in ``CmpFwdAct`` by the stop pulse. In the next chunk's ``CmpFwdLook``, entered from
+``CmpFwdWait``, ``StStop`` lasted one cycle and the runner held the state. This took
+5 copies in a run of the ``tb-test-stop_states_recover`` build and flags, and the same
+in ``stop_states_repair``.
+
+After each reset of ``stop_states_reset`` the host must read every global and queue
+register at its reset value, with ``qacceptn_o`` high and ``irq_o`` low, and no record
+or write burst may follow. The shards that the job may not write must be unchanged,
+and the next jobs must complete correctly as after a stop. The memory commits a write
+burst whole once its last beat has arrived and drops one still arriving at the reset,
+so the test records the lines committed before the reset. Each output byte must then
+hold the model's value when its line was committed and its old value otherwise,
+which makes every tile written before the reset hold the model's data. A sample that waits for tile 0 fails when
+tile 0 is not complete at the reset. The tile widths are those of the specification
+(ev_seq, Validation), with the parity buffer of the default build, because the
+build does not report its size.
 
 Note that a DELTA aborted in ``RunIdle`` completed ABORTED with DATA_WRITTEN set, and
 one of its 864 output lines, under a write burst that had been accepted, kept its old
