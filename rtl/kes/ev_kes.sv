@@ -4,8 +4,8 @@
 // 512 points on the polynomials in its own store (BufSolver on the buffer port), and the
 // point-by-point work runs on its own multipliers while no pass runs. A quotient of degree 1
 // comes from the leading terms, a longer one from Newton steps. stop_i ends a solve early with
-// a fail. A buffer-port request is registered at the input, so the store answers the buffer
-// port BufReqLatency cycles later than its array does.
+// a fail. ev_seq registers a buffer-port request before it arrives, so the store takes it
+// at once and answers the buffer port with its array's latency.
 
 module ev_kes #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
@@ -73,23 +73,6 @@ module ev_kes #(
   localparam int unsigned DegreeWidth = Cfg.lg_n_max + 1;
   localparam int unsigned RowWidth = Cfg.lg_n_max;
   localparam int unsigned ColIndexWidth = $clog2(Banks);
-
-  // Buffer-port request register
-  logic buf_valid_q;
-  arr_req_t buf_req_q;
-
-  if (ev_pkg::BufReqLatency != 1) begin : g_latency_check
-    $error("ev_kes: the buffer-port request register is one stage");
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) buf_valid_q <= 1'b0;
-    else buf_valid_q <= buf_req_valid_i;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (buf_req_valid_i) buf_req_q <= buf_req_i;
-  end
 
   // Controller
   logic sweep_start;
@@ -368,8 +351,8 @@ module ev_kes #(
       .clear_i(track_clear),
       .arm_i(track_arm),
       .col_i(track_col),
-      .req_valid_i(buf_valid_q),
-      .req_i(buf_req_q),
+      .req_valid_i(buf_req_valid_i),
+      .req_i(buf_req_i),
       .busy_o(track_busy),
       .valid_o(track_valid),
       .row_o(track_row),
@@ -403,8 +386,8 @@ module ev_kes #(
   logic [Banks-1:0] store_sym_en;
 
   always_comb begin
-    store_valid = buf_valid_q || sweep_req_valid || io_req_valid;
-    store_req = buf_req_q;
+    store_valid = buf_req_valid_i || sweep_req_valid || io_req_valid;
+    store_req = buf_req_i;
     store_sym_en = '1;
     if (sweep_req_valid) begin
       store_req = sweep_req;
@@ -482,7 +465,7 @@ module ev_kes #(
   logic one_client;
   logic blocks_used;
 
-  assign one_client = $onehot0({buf_valid_q, sweep_req_valid, io_req_valid});
+  assign one_client = $onehot0({buf_req_valid_i, sweep_req_valid, io_req_valid});
 
   always_comb begin
     blocks_used = 1'b1;
@@ -499,8 +482,6 @@ module ev_kes #(
   else $error("ev_kes: store access outside the window and tp blocks");
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_req_valid_i |-> busy_o && !sweep_busy)
   else $error("ev_kes: buffer-port access outside a solve or during an own sweep");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_valid_q |-> busy_o && !sweep_busy)
-  else $error("ev_kes: registered buffer-port access outside a solve or during an own sweep");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    buf_req_valid_i |-> int'(buf_req_i.lg_cols) == LgCols)
   else $error("ev_kes: buffer-port access with another tile width than the store's");

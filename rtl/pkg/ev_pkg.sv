@@ -60,6 +60,7 @@ package ev_pkg;
   localparam int unsigned TwidLatency = 2;  // group point to factors
   localparam int unsigned FixLatency = 4;  // ev_fix on the scratchpad request path
   localparam int unsigned BufReqLatency = 1;  // request register in front of a buffer-port store
+  localparam int unsigned BufRspLatency = 1;  // answer register of the buffer port in ev_seq
 
   // Fixed geometry
   localparam int unsigned AccessSlots = 8;  // rows (or row, column-block pairs) per array access

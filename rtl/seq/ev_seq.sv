@@ -433,6 +433,9 @@ module ev_seq #(
   arr_req_t pbuf_req;
   arr_rsp_t pbuf_rsp;
   pass_done_t ext_pass_done;
+  logic kes_req_valid;
+  arr_req_t kes_req;
+  arr_rsp_t xf_buf_rsp;
 
   always_comb begin
     if (own_loc) owner = ev_pkg::PassOwnerLoc;
@@ -473,15 +476,15 @@ module ev_seq #(
       .fix_cfg_o(fix_cfg_o),
       .xf_buf_req_valid_i(pbuf_req_valid_i),
       .xf_buf_req_i(pbuf_req_i),
-      .xf_buf_rsp_o(pbuf_rsp_o),
+      .xf_buf_rsp_o(xf_buf_rsp),
       .pbuf_req_valid_o(pbuf_valid),
       .pbuf_req_o(pbuf_req),
       .pbuf_rsp_i(pbuf_rsp),
       .loc_buf_req_valid_o(loc_buf_req_valid_o),
       .loc_buf_req_o(loc_buf_req_o),
       .loc_buf_rsp_i(loc_buf_rsp_i),
-      .kes_buf_req_valid_o(kes_buf_req_valid_o),
-      .kes_buf_req_o(kes_buf_req_o),
+      .kes_buf_req_valid_o(kes_req_valid),
+      .kes_buf_req_o(kes_req),
       .kes_buf_rsp_i(kes_buf_rsp_i),
       .coef_req_valid_i(coef_req_valid),
       .coef_req_i(coef_req),
@@ -491,6 +494,31 @@ module ev_seq #(
   assign loc_pass_done_o = ext_pass_done;
   assign kes_pass_done_o = ext_pass_done;
   assign passes_idle = generator_idle && !xf_in_flight;
+
+  // Buffer-port registers at the part's ports. The router sends ev_xform's request on to
+  // ev_kes and the chosen answer back to ev_xform unregistered, so both are registered
+  // here, and ev_xform is built with BufRspLatency more read latency to match.
+  logic kes_req_valid_q;
+  arr_req_t kes_req_q;
+  arr_rsp_t xf_buf_rsp_q;
+
+  if (ev_pkg::BufReqLatency != 1 || ev_pkg::BufRspLatency != 1) begin : g_buf_latency_check
+    $error("ev_seq: the buffer-port request and answer registers are one stage each");
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) kes_req_valid_q <= 1'b0;
+    else kes_req_valid_q <= kes_req_valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (kes_req_valid) kes_req_q <= kes_req;
+    xf_buf_rsp_q <= xf_buf_rsp;
+  end
+
+  assign kes_buf_req_valid_o = kes_req_valid_q;
+  assign kes_buf_req_o = kes_req_q;
+  assign pbuf_rsp_o = xf_buf_rsp_q;
 
   // Parity-buffer column toward ev_kes
 

@@ -1,8 +1,9 @@
 // Eaves-RS top level: reset synchronizer, one clock gate per datapath unit under the power
 // control, the units, and the merge of ev_rdma's read channels and ev_wdma's write channels
 // into one AXI4 manager. ev_fix sits on ev_xform's scratchpad request path, so ev_xform sees
-// the scratchpad FixLatency cycles further away than ev_spad's own latencies. Every store
-// behind the buffer port registers ev_xform's request first (BufReqLatency).
+// the scratchpad FixLatency cycles further away than ev_spad's own latencies. ev_seq
+// registers ev_xform's buffer-port request on its way to every store (BufReqLatency) and
+// the answer on its way back (BufRspLatency).
 
 `include "ev_typedef.svh"
 
@@ -512,7 +513,7 @@ module ev_top #(
       .Cfg(Cfg),
       .SpadReadLatency(ev_pkg::SpadReadLatency + FixLatency),
       .SpadWriteLatency(ev_pkg::SpadWriteLatency + FixLatency),
-      .BufReadLatency(ev_pkg::SpadReadLatency + ev_pkg::BufReqLatency),
+      .BufReadLatency(ev_pkg::SpadReadLatency + ev_pkg::BufReqLatency + ev_pkg::BufRspLatency),
       .BufWriteLatency(ev_pkg::SpadWriteLatency + ev_pkg::BufReqLatency),
       .XformRunBeats(XformRunBeats),
       .arr_req_t(arr_req_t),

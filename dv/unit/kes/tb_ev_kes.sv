@@ -128,7 +128,7 @@ module tb_ev_kes #(
 
   ev_xform #(
       .Cfg(Cfg),
-      .BufReadLatency(ev_pkg::SpadReadLatency + ev_pkg::BufReqLatency),
+      .BufReadLatency(ev_pkg::SpadReadLatency + ev_pkg::BufReqLatency + ev_pkg::BufRspLatency),
       .BufWriteLatency(ev_pkg::SpadWriteLatency + ev_pkg::BufReqLatency),
       .arr_req_t(arr_req_t),
       .arr_rsp_t(arr_rsp_t),

@@ -1,5 +1,6 @@
 // Pass and buffer-port forwarding in ev_seq's role: one requester (ev_kes) on ev_xform's pass
-// port, and the buffer port steered by the buffer of the pass in flight
+// port, and the buffer port steered by the buffer of the pass in flight, with the request and
+// the answer registered as ev_seq does
 
 module tb_kes_fwd #(
     parameter type arr_req_t = logic,
@@ -56,9 +57,23 @@ module tb_kes_fwd #(
     end
   end
 
-  assign kes_buf_req_valid_o = xf_buf_req_valid_i && held_q && buffer_q == ev_pkg::BufSolver;
-  assign kes_buf_req_o = xf_buf_req_i;
-  assign xf_buf_rsp_o = kes_buf_rsp_i;
+  logic kes_req_valid_q;
+  arr_req_t kes_req_q;
+  arr_rsp_t xf_rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) kes_req_valid_q <= 1'b0;
+    else kes_req_valid_q <= xf_buf_req_valid_i && held_q && buffer_q == ev_pkg::BufSolver;
+  end
+
+  always_ff @(posedge clk_i) begin
+    kes_req_q <= xf_buf_req_i;
+    xf_rsp_q  <= kes_buf_rsp_i;
+  end
+
+  assign kes_buf_req_valid_o = kes_req_valid_q;
+  assign kes_buf_req_o = kes_req_q;
+  assign xf_buf_rsp_o = xf_rsp_q;
   assign stray_o = xf_buf_req_valid_i && !(held_q && buffer_q == ev_pkg::BufSolver);
 
 endmodule

@@ -5,7 +5,8 @@ class ev_seq_tb_pbuf;
   localparam int unsigned SlotCols = Cfg.lanes / 4;
   localparam int unsigned LgSlotCols = $clog2(SlotCols);
   localparam int unsigned LgSymbols = $clog2(Cfg.pbuf_symbols);
-  localparam int unsigned ReadLatency = ev_pkg::SpadReadLatency + ev_pkg::BufReqLatency;
+  localparam int unsigned ReadLatency =
+      ev_pkg::SpadReadLatency + ev_pkg::BufReqLatency + ev_pkg::BufRspLatency;
 
   ev_seq_tb_env env;
   ev_model_pkg::ev_sym_t memory[longint unsigned];
