@@ -997,10 +997,10 @@ before any buffering unless the last column says otherwise.
      - before the decode units
    * - ``seq``
      - ``u_top.u_seq``
-     - 29,534
+     - 30,013
      - 16
-     - -387
-     - ``synth-part-seq``, ``fffc88b``
+     - +528
+     - ``synth-part-seq``, ``433e325``
    * - ``twid``
      - ``u_top.u_twid``
      - 5,948
@@ -1122,9 +1122,8 @@ cells and the lambda update 25,606, so the split made on estimates holds.
 A path that enters a part and leaves it again through logic, with no flop, fails under
 any placement (see Budgets at a cut). ``make synth-part-PART`` on ``b0e5b16`` found such
 paths in eight parts. Every one of them in ``csr``, ``kes``, ``rdma``, ``rdma_ret``,
-``rdma_align``, ``wdma`` and ``wdma_issue``, and those of ev_seq's pass port, now has a
-flop at the cut, and each part's worst setup slack after synthesis (slow corner, every
-path) is positive:
+``rdma_align``, ``wdma``, ``wdma_issue`` and ``seq`` now has a flop at the cut, and each
+part's worst setup slack after synthesis (slow corner, every path) is positive:
 
 .. list-table::
    :header-rows: 1
@@ -1174,33 +1173,35 @@ path) is positive:
      - -775
      - +745.4
      - ``synth-part-wdma_issue``, ``62d5710``
+   * - ``seq``
+     - ``kes_buf_rsp_i`` and ``loc_buf_rsp_i`` to ``pbuf_rsp_o``, and ``pbuf_req_i``
+       to ``kes_buf_req_o``, the answer and the ev_kes request registered in ev_seq
+     - -387
+     - +527.5
+     - ``synth-part-seq``, ``433e325``
 
 The worst paths left in ``rdma`` and ``wdma`` are wires that pass through the part (the
 descriptor response and the B ID), at +100 ps and +75 ps, a thin margin for layout.
 ``wdma_issue`` grew by the burst FIFO from 16,645 to 23,268 cells and ``wdma`` shrank
-from 36,861 to 31,688. ``seq`` still fails, on its buffer port alone
-(``make synth-part-seq`` on ``fffc88b``, -387.4 ps, was -799 ps):
+from 36,861 to 31,688.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 30 36 18
-
-   * - Part
-     - From
-     - To
-     - WC setup (ps)
-   * - ``seq``
-     - ``kes_buf_rsp_i``, ``loc_buf_rsp_i``
-     - ``pbuf_rsp_o``
-     - -387
-   * - ``seq``
-     - ``pbuf_req_valid_i``, ``pbuf_req_i``
-     - ``kes_buf_req_valid_o``, ``kes_buf_req_o``
-     - -352
-
-The request needs ev_kes's input register moved into the router. The answer needs a
-register, for which the fixed buffer-port latency of ev_xform has no cycle, or the
-response multiplexer placed in the top part.
+``seq`` failed on its buffer port alone after its pass port was registered
+(``make synth-part-seq`` on ``fffc88b``, -387.4 ps). ev_xform's request went on to
+ev_kes's store without a flop (-352 ps), and the answers of ev_loc's and ev_kes's
+stores reached ev_xform through the router's response multiplexer (-387 ps). ev_seq
+now registers the request toward ev_kes, and ev_kes takes it without a register of
+its own, so ev_kes's store sees it in the same cycle as before. The answer is
+registered after the multiplexer, which adds a cycle to every buffer-port read
+(``BufRspLatency``, 5 cycles in all), and ev_top builds ev_xform with that latency.
+ev_xform's scratchpad reads take 7 cycles through ev_fix, so the buffer port is still
+the faster port and only its read and write ages move. Its pipeline depth stays at 21
+cycles, and a pass takes as many cycles as before (worked out from ev_xform_ctrl's
+ages, not measured against the old RTL). The router's own outputs are left
+unregistered, because its checker (see the verification plan, Pass and buffer ports)
+states them that way, and both registers sit beside it in ev_seq. After the change
+``make synth-part-seq`` on ``433e325`` gives +527.5 ps at the slow corner, worst from
+``last_tile`` to ``pass_valid_o``, and +1.5 ps of hold at the fast corner after the
+hold repair, with 30,013 cells, of which 4,375 are flops.
 
 The parts add up to more than the whole build they came from, because nothing is
 optimized across a cut. A constant tied at the top level, for example, no longer

@@ -27,10 +27,9 @@ Features not built
        configuration, not rerun. ``loc_scale_table`` was stopped in detailed routing,
        and the other 17 parts have not been started. Those include the
        seven parts whose paths through the part were registered after ``888b4e9``, and
-       the parts with macros apart from ``xform_transpose``. ``make pnr`` has not run as a whole and the parts are not assembled. ``seq`` fails
-       setup after synthesis on two paths through its buffer port (see Paths through
-       a part) and cannot pass as it is cut. The seven other parts that failed on
-       ``b0e5b16`` in the same way now meet setup after synthesis. Every part synthesized on ``b0e5b16`` is
+       the parts with macros apart from ``xform_transpose``. ``make pnr`` has not run as a whole and the parts are not assembled. The eight
+       parts that failed on ``b0e5b16`` on paths through the part, ``seq`` among
+       them, now meet setup after synthesis (see Paths through a part). Every part synthesized on ``b0e5b16`` is
        at or below about 40,000 cells, ``wdma`` at 40,185 with its issue stage cut out
        as ``wdma_issue``. ``spad``, ``loc_store`` and the top part were not synthesized
        on this RTL. The hold side of a cut is not budgeted: every cut input assumes
@@ -42,14 +41,17 @@ Features not built
        through logic, without a flop, has no share of the cycle under the cut budgets
        and fails setup at both corners. ``make synth-part-PART`` on ``b0e5b16`` found
        them in eight parts. Those of ``csr``, ``kes``, ``rdma``, ``rdma_ret``,
-       ``rdma_align``, ``wdma`` and ``wdma_issue`` and those of ev_seq's pass port now
-       have a flop at the cut, and each of these parts has positive worst setup slack
-       after synthesis (see the implementation notes, Part sizes). These
-       parts have not been placed or routed since. ``seq`` still fails by 387.4 ps on
-       its buffer port (``make synth-part-seq`` on ``fffc88b``): ev_xform's request goes
-       on to ev_kes's store without a flop (-352 ps), and the answers of ev_loc's and
-       ev_kes's stores reach ev_xform through the router's response multiplexer
-       (-387 ps), for which the fixed buffer-port latency leaves no cycle. The margins
+       ``rdma_align``, ``wdma``, ``wdma_issue`` and ``seq`` now have a flop at the
+       cut, and each of these parts has positive worst setup slack after synthesis
+       (see the implementation notes, Part sizes). These parts have not been placed or
+       routed since. ``seq`` failed last on its buffer port (-387.4 ps on ``fffc88b``).
+       ev_seq now registers ev_xform's request toward ev_kes, whose own input register
+       is gone, and the answer after the response multiplexer, which makes a
+       buffer-port read take 5 cycles instead of 4. ``make synth-part-seq`` on
+       ``433e325`` gives +527.5 ps. The registers sit beside ev_seq_route, not in it,
+       because the router's checker, bound into every simulation and proved by
+       ``make formal-route``, states its outputs toward ev_kes and ev_xform as
+       unregistered. The margins
        left in ``rdma`` (+100 ps) and ``wdma`` (+75 ps) are on wires that pass through
        the part. The added flops cost cycles: each pass of ev_loc and ev_kes spends two
        more in ev_seq's router, every read return and descriptor fetch one more, and a
@@ -151,9 +153,11 @@ Missed or reduced figures
        lines and 97.6 % of branches over 270 runs, every unit at 93.1 % or more.
    * - Pass overhead
      - One pass is in flight at a time, and each costs about 20 cycles of drain and
-       set-up, 4 more with ev_fix on the path. The registered buffer-port request of
-       ev_kes and ev_seq_route adds about one more cycle to a pass that stores through
-       that port (worked out from ev_xform's pass formulas, not measured). A write-out pass also ends by draining
+       set-up, 4 more with ev_fix on the path. The buffer-port request register in
+       ev_seq adds about one more cycle to a pass that stores through that port
+       (worked out from ev_xform's pass formulas, not measured). By the same formulas
+       the answer register adds none, because the scratchpad through ev_fix is still
+       the slower port. A write-out pass also ends by draining
        its last transposer block, up to 256 beats, so a whole-half three-layer
        write-out averages 15.50 butterflies per cycle against 16.00 in steady state
        (``make test-xform``).
@@ -178,8 +182,8 @@ Weaknesses found by review
        rows) and ev_seq (live rows) keep 4,096-bit bitmaps in flops.
    * - Timing of the decode and write-out units
      - ev_fix asks for the Forney factors from a register and multiplies them in the
-       last of its four stages (``FixLatency`` 4), where they arrive, and ev_kes
-       registers its buffer-port request and its ``cmd_ready_o``. ``synth-unit-kes``
+       last of its four stages (``FixLatency`` 4), where they arrive. ev_seq registers
+       ev_kes's buffer-port request, and ev_kes registers its ``cmd_ready_o``. ``synth-unit-kes``
        gave +970 ps before the stop change below and gives +1,466 ps on ``d93955c``, and
        ``make synth-part-fix`` gives +656 ps on the factor path and ``synth-unit-fix``
        +1,257 ps on ``d93955c``. ev_kes now sees the stop through ``stop_q`` at the pass

@@ -94,10 +94,10 @@ packs each slot of a request: the slot keeps its bank (block XOR fold3 of the ro
 and its word becomes its eight-row group and its block. Within a group of eight
 aligned rows fold3 takes every value once, so every kept block has exactly one symbol
 per bank and group, and the map needs no search. It adds two fold3 XORs to the
-request path. A buffer-port request is registered at the unit's input before the
-multiplexer and the map, so the store answers the buffer port ``BufReqLatency`` (1)
-cycle later than the bank array's three cycles, four in all. The own clients come
-from registers of their own and keep the bank array's latency.
+request path. ev_seq registers a buffer-port request before it reaches the unit
+(``BufReqLatency``), so the request goes straight into the multiplexer and the map,
+and the store answers it with the bank array's three cycles. The own clients come
+from registers of their own and have the same latency.
 
 Euclid step
 -----------
@@ -461,8 +461,8 @@ Ports
      - Completion of the solver's pass.
    * - ``buf_req_valid_i``, ``buf_req_i``, ``buf_rsp_o``
      - in, in, out
-     - ev_xform's buffer-port requests while the selection is ``BufSolver``, read
-       data ``SpadReadLatency`` + ``BufReqLatency`` cycles later.
+     - ev_xform's buffer-port requests while the selection is ``BufSolver``, from
+       ev_seq's request register, read data ``SpadReadLatency`` cycles later.
    * - ``loc_coef_valid_o``, ``loc_coef_ready_i``, ``loc_coef_o``, ``loc_coef_last_o``
      - out, in, out, out
      - t_i toward ev_loc, coefficient 0 first, last at its degree.
@@ -547,7 +547,8 @@ Verification
 
 The testbench in ``dv/unit/kes`` connects ev_kes to the design's ev_xform and
 ev_twid through a small forwarder in ev_seq's role, which grants the pass port on
-random cycles and steers the buffer port by the buffer of the pass in flight. Any
+random cycles and steers the buffer port by the buffer of the pass in flight, with
+ev_seq's request and answer registers. Any
 buffer-port access outside a solver pass, and any scratchpad, write-stream or scale
 access, is an error. Inputs come from the reference model: a random codeword of an
 (n, k) code gets f random erasures and e errors outside them, and Omega_B is the

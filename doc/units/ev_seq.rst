@@ -508,15 +508,23 @@ done straight through.
 
 At each pass handshake the router registers the pass's ``buffer`` field and steers
 ev_xform's buffer port by it until the next handshake: ``BufParity`` to the parity
-buffer, ``BufLocator`` and ``BufSolver`` to the ports toward ev_loc and ev_kes. Every
-store takes ev_xform's request one cycle late (``BufReqLatency``) and answers a read
-four cycles after ev_xform issued it, so the response mux needs no delay line. The
-router registers the request of the parity buffer and of ev_loc's store, and ev_kes
-registers its own at its input, so its request is passed on unregistered. ev_xform is
-built with the longer buffer-port latencies to match. The buffer port therefore still
-passes logic between ports of the ``seq`` layout part: ev_xform's request goes on to
-ev_kes without a flop, and the answers of ev_loc's and ev_kes's stores reach ev_xform
-through the response mux (see the known issues, Paths through a part).
+buffer, ``BufLocator`` and ``BufSolver`` to the ports toward ev_loc and ev_kes. A
+request is registered on its way to every store (``BufReqLatency``, 1) and the chosen
+answer on its way back (``BufRspLatency``, 1), so a read is answered five cycles after
+ev_xform issued it: the request register, the bank array's three stages and the answer
+register. Every store has that latency, and the response mux selects by the held
+buffer field with no delay line. ev_xform is built with a buffer-port read latency of 5
+and a write latency of 2 to match.
+
+The router registers the request of the parity buffer and of ev_loc's store itself.
+Its request toward ev_kes and the output of its response mux are unregistered, as the
+router's checker (see the verification plan, Pass and buffer ports) expects, and ev_seq
+registers both next to the router. Both directions of the buffer port thus leave the
+``seq`` layout part from a flop, and no path runs from one of its ports to another
+through logic. The extra cycle of the answer costs a pass nothing. ev_xform's
+scratchpad reads go through ev_fix and take 7 cycles, so the buffer port is still the
+faster of its two ports and only the age at which ev_xform reads it moves (see the
+ev_xform chapter).
 
 The parity buffer has a second requester, ``ev_seq_coef``, which reads one column for
 ev_kes while no pass uses the parity buffer. Each of its reads fetches
@@ -780,7 +788,8 @@ Every struct type is a type parameter, filled by ev_top from
        store.
    * - ``kes_buf_req_valid_o``, ``kes_buf_req_o``, ``kes_buf_rsp_i``
      - out, out, in
-     - The same for ``BufSolver`` and ev_kes's store.
+     - The same for ``BufSolver`` and ev_kes's store. Both requests leave from
+       registers, one cycle after ev_xform's.
    * - ``loc_cmd_valid_o``, ``loc_cmd_ready_i``, ``loc_cmd_o``
      - out
      - LocBuild, LocRoots and LocDelta commands (``loc_cmd_t``).
@@ -818,8 +827,8 @@ Every struct type is a type parameter, filled by ev_top from
    * - ``pbuf_req_valid_i``, ``pbuf_req_i``, ``pbuf_rsp_o``
      - in, in, out
      - ev_xform's buffer port (``arr_req_t``, ``arr_rsp_t``), routed to the store
-       that the pass names. Every store answers with the scratchpad's read
-       latency.
+       that the pass names. The answer comes from a register, ``SpadReadLatency`` +
+       ``BufReqLatency`` + ``BufRspLatency`` (5) cycles after the request.
    * - ``count_pbuf_reads_o``
      - out
      - Symbols read from the parity buffer since reset, 32 bits.

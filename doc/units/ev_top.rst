@@ -114,8 +114,10 @@ Decode units
 
 ev_fix sits on ev_xform's scratchpad array request path. Every request takes
 ``FixLatency`` (4) more cycles to reach ev_spad, so ev_xform is built with its
-scratchpad read and write latencies raised by 4, and its buffer-port latencies raised
-by ``BufReqLatency`` (1) for the request register in front of every buffer-port store. The scratchpad read data goes straight from ev_spad to ev_xform.
+scratchpad read and write latencies raised by 4. Its buffer-port read latency is raised
+by ``BufReqLatency`` and ``BufRspLatency`` (1 each), for the registers in ev_seq on the
+request to every buffer-port store and on the answer, and its buffer-port write latency
+by ``BufReqLatency``. The scratchpad read data goes straight from ev_spad to ev_xform.
 ev_fix also watches ev_xform's buffer-port writes for the Omega check.
 
 ev_seq owns ev_xform's pass port and buffer port and shares them with ev_loc and

@@ -278,10 +278,11 @@ issues a step in any cycle, because two groups that start in one frame issue one
 cycle apart and groups of different frames are F cycles apart.
 
 When ev_fix sits on the scratchpad path, ev_top builds ev_xform with R_s = 7 and a
-scratchpad write latency of 5 (ev_fix's four stages), and the buffer port with 4 and
-2 (the request register in front of every store behind it). Then R = 7, the buffer
-port reads three cycles after the group's read age, and a three-layer group writes
-the scratchpad 21 cycles after its address and the buffer port 18 cycles after it.
+scratchpad write latency of 5 (ev_fix's four stages), and the buffer port with 5 and
+2 (ev_seq's request and answer registers around every store behind it). Then R = 7,
+the buffer port reads two cycles after the group's read age, and a three-layer group
+writes the scratchpad 21 cycles after its address and the buffer port 17 cycles after
+it.
 The frames and the butterfly rate stay the same, and every pass takes about ten
 cycles longer to drain and settle.
 
