@@ -3,8 +3,9 @@
 // ev_xform's buffer port is chosen by the buffer field of each pass and held from its
 // handshake until the next one, and the ev_fix configuration of a pass is held the same
 // way. A pass that would change that configuration waits until ev_fix is idle. Every store
-// takes ev_xform's request BufReqLatency cycles after it is issued: the router registers it
-// for the parity buffer and ev_loc's store, and ev_kes registers its own at its input.
+// takes ev_xform's request BufReqLatency cycles after it is issued. The router registers it
+// for the parity buffer and ev_loc's store, and ev_seq registers the one toward ev_kes and
+// the answer toward ev_xform.
 //
 // ev_seq is a layout part of its own, so the pass port must not pass logic from one of its
 // ports to another. A pass of ev_loc or ev_kes is taken into a one-entry register first,
