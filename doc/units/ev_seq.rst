@@ -521,10 +521,10 @@ Its request toward ev_kes and the output of its response mux are unregistered, a
 router's checker (see the verification plan, Pass and buffer ports) expects, and ev_seq
 registers both next to the router. Both directions of the buffer port thus leave the
 ``seq`` layout part from a flop, and no path runs from one of its ports to another
-through logic. The extra cycle of the answer costs a pass nothing. ev_xform's
-scratchpad reads go through ev_fix and take 7 cycles, so the buffer port is still the
-faster of its two ports and only the age at which ev_xform reads it moves (see the
-ev_xform chapter).
+through logic. By ev_xform's pass formulas the extra cycle of the answer costs a pass
+nothing, which has not been measured. ev_xform's scratchpad reads go through ev_fix and
+take 7 cycles, so the buffer port is still the faster of its two ports and only the
+age at which ev_xform reads it moves (see the ev_xform chapter).
 
 The parity buffer has a second requester, ``ev_seq_coef``, which reads one column for
 ev_kes while no pass uses the parity buffer. Each of its reads fetches
@@ -788,8 +788,8 @@ Every struct type is a type parameter, filled by ev_top from
        store.
    * - ``kes_buf_req_valid_o``, ``kes_buf_req_o``, ``kes_buf_rsp_i``
      - out, out, in
-     - The same for ``BufSolver`` and ev_kes's store. Both requests leave from
-       registers, one cycle after ev_xform's.
+     - The same for ``BufSolver`` and ev_kes's store. The requests toward both
+       stores leave from registers, one cycle after ev_xform's.
    * - ``loc_cmd_valid_o``, ``loc_cmd_ready_i``, ``loc_cmd_o``
      - out
      - LocBuild, LocRoots and LocDelta commands (``loc_cmd_t``).
