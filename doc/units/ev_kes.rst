@@ -363,10 +363,11 @@ stage. Two paths needed changes:
   product in the next stage. This also keeps every constant table at or below
   4,096 bits, the synthesis flow's limit on inferred memories.
 * The store request path (ev_seq's router, the unit's own multiplexer, the packing
-  map, the bank array's crossbar). The buffer-port request is registered at the
-  unit's input, and ev_xform is built with a buffer-port latency one cycle longer
-  (ev_seq's router registers the request of the parity buffer and of ev_loc's store
-  to match). The path now starts at that register. The packed request carries the
+  map, the bank array's crossbar). ev_seq registers the buffer-port request, as it
+  does for the parity buffer and ev_loc's store, and ev_xform is built with a
+  buffer-port latency to match. The path starts at that register, so in the layout
+  the unit's part has its share of the cycle from its input port to the bank
+  array's request registers. The packed request carries the
   store's constant tile width, so the bank array's word address is wiring instead of
   a shifter, and the packing map itself is two fold3 XOR levels.
 * ``stop_i`` to ``cmd_ready_o``, ``pass_valid_o`` and ``done_o`` were combinational.
