@@ -51,7 +51,14 @@ Features not built
        ``433e325`` gives +527.5 ps. The registers sit beside ev_seq_route, not in it,
        because the router's checker, bound into every simulation and proved by
        ``make formal-route``, states its outputs toward ev_kes and ev_xform as
-       unregistered. The margins
+       unregistered. On this change ``test-seq`` (17 runs), ``kes-unit`` (seven
+       tests) and ``tb-test-recover``, ``-repair``, ``-verify``, ``-verify_bound``,
+       ``-delta`` and ``-repair_stop``
+       pass. The m = 8 sweeps of the buffer port
+       (``sweep-m8-l4-g7-recover_sweep``, ``-repair_sweep``, ``-verify_random``) and
+       ``make formal-route`` have not run on it, and ``make synth-part-kes`` did not
+       finish on the loaded machine, so the ``kes`` part has no figure with the
+       request register gone from its input. The margins
        left in ``rdma`` (+100 ps) and ``wdma`` (+75 ps) are on wires that pass through
        the part. The added flops cost cycles: each pass of ev_loc and ev_kes spends two
        more in ev_seq's router, every read return and descriptor fetch one more, and a
