@@ -1093,10 +1093,10 @@ before any buffering unless the last column says otherwise.
      - ``synth-part-loc_forney``, ``b0e5b16``
    * - ``kes``
      - ``u_top.u_kes`` less the lambda update
-     - 24,567
+     - 23,823
      - 16
-     - +782
-     - ``synth-part-kes``, ``3dc012a``
+     - +719
+     - ``synth-part-kes``, ``433e325``
    * - ``kes_lambda``
      - ``u_top.u_kes.u_lambda``
      - 25,606

@@ -56,9 +56,9 @@ Features not built
        ``-delta`` and ``-repair_stop``
        pass. The m = 8 sweeps of the buffer port
        (``sweep-m8-l4-g7-recover_sweep``, ``-repair_sweep``, ``-verify_random``) and
-       ``make formal-route`` have not run on it, and ``make synth-part-kes`` did not
-       finish on the loaded machine, so the ``kes`` part has no figure with the
-       request register gone from its input. The margins
+       ``make formal-route`` have not run on it. ``make synth-part-kes`` on the same
+       tree gives +718.5 ps (+781.9 before), worst from ``buf_req_i`` to the bank
+       request registers of the store. The margins
        left in ``rdma`` (+100 ps) and ``wdma`` (+75 ps) are on wires that pass through
        the part. The added flops cost cycles: each pass of ev_loc and ev_kes spends two
        more in ev_seq's router, every read return and descriptor fetch one more, and a
