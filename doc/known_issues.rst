@@ -24,8 +24,14 @@ Features not built
        (13,150 cells, +440 ps WC setup, +51 ps BC hold) on ``888b4e9``, each with no DRC
        violation and no unrouted net. Each part takes two hours or more on the loaded
        machine, two at a time. ``xform_transpose`` stopped in macro placement (MPL-0065,
-       its cells did not fit a 118 um core at 30 %) and now gets 20 % from the flow
-       configuration, not rerun. The other 17 parts have not been started. Those include the
+       its cells did not fit a 118 um core at 30 %). At 20 % from the flow
+       configuration it got through placement and clock tree synthesis, but its detailed
+       router held 11.5 GB and still had 2,129 violations at 90 % of its first
+       iteration after 86 minutes, and it was stopped to keep the machine from running
+       out of memory. The larger die at 20 % is the likely cause, so a fixed core size
+       near the 30 % one with more room between the macros is the next setting to try.
+       ``xform`` ran beside it on the same tree (see the implementation notes, Routed
+       parts). The other 16 parts have not been started. Those include the
        seven parts whose paths through the part were registered after ``888b4e9``, and
        the parts with macros apart from ``xform_transpose``. ``make pnr`` has not run as a whole and the parts are not assembled. The eight
        parts that failed on ``b0e5b16`` on paths through the part, ``seq`` among
