@@ -350,10 +350,9 @@ Weaknesses found by review
        other five go when the job ends first (all six came in the run of
        ``make tb-test-power_idle_gating``). The minimum was shown to fire by
        ``stop_states_delta`` run with ``+attempts=0``, which stops in no state. No
-       design fault has shown the stall requirement firing. The test argument
-       ``+skip_stall=2`` never makes the stall, so that a run can show the failure,
-       but that run has not been made yet (see the verification plan, Checks of the
-       testbench). ``encode_perf`` and
+       design fault has shown the stall requirement firing, only a run with the test
+       argument ``+skip_stall=2``, which never makes the stall (see the verification
+       plan, Checks of the testbench). ``encode_perf`` and
        ``host_write_out`` print MISSED for a missed target without failing, as the
        verification plan states. Mutant row 69 (the busy flag of ev_wdma's issue stage)
        survives and is waived. It also survives ``wdma-unit-m16-stop_burst``, which stops

@@ -2045,10 +2045,13 @@ the running and the queued job share goes to neither before any job has moved da
 and to the running job while it has a read open, and the running job's own line goes
 to it.
 
-The stall requirement of ``power_idle_gating`` is to be shown firing by a run of the
-test with ``+skip_stall=2``, which never makes a stall with writes and no read in flight
-and so must fail with "the planned stall with writes and no read in flight never
-happened". That run has not been made yet, so the requirement has not been seen firing.
+The stall requirement of ``power_idle_gating`` was shown firing by a run of the
+test with ``+skip_stall=2``, which never makes a stall with writes and no read in
+flight. The engine build of ``make tb-test-power_idle_gating``, run as
+``tb_top +verilator+rand+reset+2 +verilator+seed+1 +test=power_idle_gating
++skip_stall=2``, failed with "the planned stall with writes with no read in flight
+never happened (stalled_recover ended first)" and 0 of 6 such stalls, and the same
+build without the argument passed.
 
 That the top-level tests
 can fail on a design fault is shown by the mutant runs (``make mutants``), which
