@@ -341,7 +341,9 @@ Weaknesses found by review
        the earlier one's record, so such a job counts as started only from a
        transfer of its own. A write burst still marks every live job with an output
        byte in its lines. The line-by-line read check and the narrower started flag
-       have not yet been run in a top-level test, only in ``tb-selftest``.
+       passed ``tb-selftest`` and 21 top-level tests run on one engine build (among them
+       ``all_queues``, ``abort_prefetched``, ``abort_all``, ``repair_prefetch``,
+       ``reset_loaded`` and ``mixed_random``), and the whole of ``make test`` in CI.
    * - Checks the top-level tests do not make
      - The stop-state tests fail below a minimum of states stopped in, which leaves
        room for the one-cycle states that took a second try to be missed (see the
