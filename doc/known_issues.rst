@@ -313,14 +313,11 @@ Weaknesses found by review
    * - Top-level lane counts
      - The top-level tests run the default build. Other lane counts and m = 8 are
        reached at the top level only by ``make sweep`` and ``sweep-ci``, which run
-       every job type. ``make sweep`` has not run to its end on ``888b4e9``, where the
-       time ran out after 11 of the 36 points. Those were ``m16-l16-g12``,
-       ``m16-l8-g12``, ``m16-l32-g12``, ``m8-l32-g7``, ``m8-l16-g7``, ``m8-l8-g7``,
-       ``m8-l4-g7``, ``m8-l32-g6``, ``m8-l16-g6``, ``m8-l8-g6``, ``m8-l4-g6``, and all
-       66 runs passed, one seed each (see the verification plan, Configuration sweep).
-       The other 25 points passed on earlier trees only, 22 of them before the latest
-       changes to ev_rdma, ev_seq and ev_wdma and ``m16-l4-g6`` to ``m16-l4-g8`` on a
-       still earlier one.
+       every job type. ``make sweep`` ran to its end on ``062986b`` and all 216 runs
+       passed, one seed each (see the verification plan, Configuration sweep). That
+       tree is before the registers added to ev_spad's DMA readys and ev_seq's buffer
+       port, and on the tree with them only the three points of ``sweep-ci`` and the
+       five job runs at ``m8-l4-g7`` have run.
    * - Sweep time limits
      - The sweep runs keep the wall-clock limits of the top-level tests (900 s, and
        3,600 s for ``verify_random``). At lg N = 12 on a loaded machine the margin is

@@ -1086,237 +1086,25 @@ sweep-ci`` is part of ``make test`` and runs three points:
 Both targets list every failing run and fail. The known-failures list applies to
 sweep runs too, with names such as ``sweep-m8-l4-g7-invalid_desc``.
 
-``make sweep`` has not run to its end on ``888b4e9``. Its runs on that tree were made
-from 16:33 to 18:36 UTC on 21 December 2026 with the targets that ``make sweep`` is
-built from, ``make build/sweep/<point>/tb_top`` and ``make sweep-<point>-<test>``,
-with ``COV_BUILD_FLAGS`` and ``COV_RUN_FLAGS`` empty as ``make sweep`` has them. Every
-run uses the seed of ``SIM_RUN_FLAGS`` (``+verilator+seed+1``). Of the 36 points, 11
-ran all six runs, and all 66 runs passed. The build of ``m16-l4-g6`` was stopped
-unfinished and the other points were not started, because the time ran out. The
-summary of the ``sweep`` recipe, run on its own over the result files, reports 66
-runs passed and 150 failed, the 150 being the runs that left no result.
+``make -j2 sweep`` ran to its end on ``062986b`` from 23:03 to 01:25 UTC (8,535 s,
+21 to 22 December 2026), on a machine shared with a layout run, other builds and a
+``.ci/run``, at a load of 10 to 30 on 8 cores. All 216 runs passed, one seed each
+(``+verilator+seed+1``), and its summary reads "sweep: 216 runs passed, 0 failed". The
+builds of the eight m = 8 points were left from an earlier ``make -j4 sweep`` on the same
+tree, stopped after those points when the machine ran out of memory. While the sweep ran,
+the 14 points with 16 and 32 lanes were built ahead of it, in reverse order, by two
+more ``make COV_BUILD_FLAGS= build/sweep/<point>/tb_top`` processes, the target and
+flags that ``make sweep`` builds with, so that it found them up to date. The runs took
+4,887 s of CPU time in all. The longest was ``verify_random`` at ``m16-l4-g12`` (457 s
+of its 3,600 s limit, 384 s of CPU time), and the longest against the 900 s limit
+``recover_sweep`` at the same point (308 s).
 
-The split kept the sweep to three cores on a machine shared with layout runs and other
-builds, at a load of 24 to 41 on 8 cores. One point was built at a time with one
-compile job (``SWEEP_BUILD_JOBS=1``) and its C++ in two files
-(``SIM_GROUPS=--output-groups 2``), and two runs went beside it. The points at lg N =
-12 with 16, 8 and 32 lanes, which had never run, went first, then the m = 8 points. A
-first try, ``make -j3 SWEEP_BUILD_JOBS=1`` with the points in that order, built three
-points at once, each compiled as one C++ file that took about 2 GB in the compiler,
-while the machine had less than 1 GB free, and the compiles of ``m16-l32-g12`` and
-``m16-l8-g12`` were stopped to free memory. Both were built again before any
-of their runs, and the build of ``m16-l16-g12`` from that try was used. That loss is
-the machine's and not a test's.
-
-The build time below is the wall-clock time of its ``make``, the six runs are timed
-from the start of the first to the end of the last (two at a time), and the longest
-run is as the simulator reports it:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 14 16 16 32
-
-   * - Point
-     - Build (s)
-     - Six runs (s)
-     - Longest run (s)
-     - Result
-   * - ``m16-l16-g12``
-     - 2619
-     - 990
-     - 789
-     - All six passed
-   * - ``m16-l8-g12``
-     - 822
-     - 961
-     - 849
-     - All six passed
-   * - ``m16-l32-g12``
-     - 1006
-     - 820
-     - 639
-     - All six passed
-   * - ``m8-l32-g7``
-     - 336
-     - 32
-     - 18
-     - All six passed
-   * - ``m8-l16-g7``
-     - 308
-     - 21
-     - 12
-     - All six passed
-   * - ``m8-l8-g7``
-     - 244
-     - 13
-     - 9
-     - All six passed
-   * - ``m8-l4-g7``
-     - 240
-     - 18
-     - 15
-     - All six passed
-   * - ``m8-l32-g6``
-     - 296
-     - 7
-     - 6
-     - All six passed
-   * - ``m8-l16-g6``
-     - 235
-     - 4
-     - 4
-     - All six passed
-   * - ``m8-l8-g6``
-     - 259
-     - 5
-     - 4
-     - All six passed
-   * - ``m8-l4-g6``
-     - 254
-     - 8
-     - 7
-     - All six passed
-
-The build of ``m16-l16-g12`` ran beside the two lost ones. ``verify_random`` is the
-longest run at every point above. The wall-clock limits leave little margin there on a
-loaded machine: ``recover_sweep`` at ``m16-l16-g12`` took 487 s of its 900 s limit
-(``TB_TIMEOUT``) for 167 s of CPU time.
-
-These points did not run on ``888b4e9``: ``m16-l4-g6``, ``m16-l4-g7``, ``m16-l4-g8``,
-``m16-l32-g9``, ``m16-l16-g9``, ``m16-l8-g9``, ``m16-l4-g9``, ``m16-l32-g6``,
-``m16-l16-g6``, ``m16-l8-g6``, ``m16-l32-g7``, ``m16-l16-g7``, ``m16-l8-g7``,
-``m16-l32-g8``, ``m16-l16-g8``, ``m16-l8-g8``, ``m16-l32-g10``, ``m16-l16-g10``,
-``m16-l8-g10``, ``m16-l4-g10``, ``m16-l32-g11``, ``m16-l16-g11``, ``m16-l8-g11``,
-``m16-l4-g11``, ``m16-l4-g12``.
-
-Before the changes to ev_rdma, ev_seq and ev_wdma that ``888b4e9`` carries, the
-per-run targets ran 22 points in the same way, each built alone with two compile jobs
-(``SWEEP_BUILD_JOBS=2``) and its runs at most two at a time, at a load of 10 to 21.
-All 132 runs passed. The times are wall-clock seconds, the build as ``make`` took it
-(to 10 s for the first seven points) and the runs as the simulator reports them:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 14 16 16 32
-
-   * - Point
-     - Build (s)
-     - Six runs (s)
-     - Longest run (s)
-     - Result
-   * - ``m16-l4-g9``
-     - 270
-     - 51
-     - 31
-     - All six passed
-   * - ``m16-l4-g10``
-     - 350
-     - 150
-     - 100
-     - All six passed
-   * - ``m16-l4-g11``
-     - 400
-     - 226
-     - 122
-     - All six passed
-   * - ``m16-l4-g12``
-     - 470
-     - 1174
-     - 488
-     - All six passed
-   * - ``m16-l8-g6``
-     - 300
-     - 8
-     - 4
-     - All six passed
-   * - ``m16-l8-g7``
-     - 220
-     - 15
-     - 10
-     - All six passed
-   * - ``m16-l8-g8``
-     - 248
-     - 23
-     - 17
-     - All six passed
-   * - ``m16-l8-g9``
-     - 190
-     - 30
-     - 18
-     - All six passed
-   * - ``m16-l8-g10``
-     - 412
-     - 110
-     - 72
-     - All six passed
-   * - ``m16-l8-g11``
-     - 351
-     - 172
-     - 102
-     - All six passed
-   * - ``m16-l16-g6``
-     - 350
-     - 11
-     - 6
-     - All six passed
-   * - ``m16-l16-g7``
-     - 297
-     - 17
-     - 10
-     - All six passed
-   * - ``m16-l16-g8``
-     - 223
-     - 27
-     - 19
-     - All six passed
-   * - ``m16-l16-g9``
-     - 223
-     - 39
-     - 21
-     - All six passed
-   * - ``m16-l16-g10``
-     - 445
-     - 148
-     - 99
-     - All six passed
-   * - ``m16-l16-g11``
-     - 516
-     - 213
-     - 117
-     - All six passed
-   * - ``m16-l32-g6``
-     - 320
-     - 10
-     - 5
-     - All six passed
-   * - ``m16-l32-g7``
-     - 374
-     - 27
-     - 18
-     - All six passed
-   * - ``m16-l32-g8``
-     - 250
-     - 37
-     - 24
-     - All six passed
-   * - ``m16-l32-g9``
-     - 344
-     - 79
-     - 42
-     - All six passed
-   * - ``m16-l32-g10``
-     - 563
-     - 137
-     - 89
-     - All six passed
-   * - ``m16-l32-g11``
-     - 518
-     - 277
-     - 151
-     - All six passed
-
-``m16-l4-g6`` to ``m16-l4-g8`` passed on a still earlier tree, with the eight m = 8
-points (66 runs in all), in a ``make sweep`` that was stopped after 2 h 14 min.
+``062986b`` is the tree before the registers added to ev_spad's DMA readys and ev_seq's
+buffer port (which made a buffer-port read take 5 cycles instead of 4). On the tree
+with them, the three points of ``sweep-ci`` pass in ``make test``, and
+``encode_sweep``, ``delta_sweep``, ``verify_random``, ``recover_sweep`` and
+``repair_sweep`` at ``m8-l4-g7`` passed before it. The other 33 points have not run
+on that tree.
 
 Gate-level tests
 ----------------

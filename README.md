@@ -28,7 +28,7 @@ shards, n - k a power of two and k/n of at least 0.5.
 | Eight rings, weighted round-robin, completion ring, interrupt coalescing, abort | built, tested |
 | Descriptor validation, read and write errors, fetch errors, reset in traffic | built, tested |
 | Clock enable per unit, idle gating, Q-channel quiesce with retention, wake on doorbell | built (ev_pwr, QREQn through a two-flop synchronizer), tested at the top level with the clock stopped, every handshake count checked exactly |
-| m = 8 and 16, 4 to 32 lanes, maximum lg n 6 to 12 | ENCODE, DELTA, VERIFY, RECOVER, REPAIR and descriptor validation pass at the three points of `sweep-ci`. `make sweep` has not run to its end on one tree. On `888b4e9`, before the registers added at the layout cuts, 11 of its 36 points pass all six runs (every m = 8 point, and m = 16 with 8, 16 and 32 lanes and lg n 12); the other 25 passed only on earlier trees |
+| m = 8 and 16, 4 to 32 lanes, maximum lg n 6 to 12 | ENCODE, DELTA, VERIFY, RECOVER, REPAIR and descriptor validation pass at the three points of `sweep-ci`. `make sweep` ran to its end on `062986b`: all 216 runs at its 36 points passed; that tree is before the registers added to ev_spad's DMA readys and ev_seq's buffer port, on which `sweep-ci` and the `m8-l4-g7` job runs pass |
 
 The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 
