@@ -110,6 +110,14 @@ close $pass_out
 hierarchy -top ev_part_$part
 flatten
 expose -evert ev_part_$part/t:ev_part_*
+# A nested part takes its clock from the clock tree, not through this part. Left as an
+# output, the clock gets a port buffer at placement, and clock tree synthesis then
+# takes the net as built and skips it.
+if {$part ne "top"} {
+  foreach {name instance} $nested {
+    delete -port ev_part_$part/w:$instance.clk_i
+  }
+}
 hierarchy -top ev_part_$part
 opt_clean -purge
 # Small memories (FIFOs, tables below the macro threshold) go out as flops. Written as
