@@ -1300,6 +1300,17 @@ synthesized before keep their netlist, so the flow starts at the floorplan.
      - 0
      - 0
      - PASS
+   * - ``xform``
+     - 22,798
+     - 0
+     - 31.3 %
+     - -4,250
+     - -4,916
+     - -3,196
+     - -3,935
+     - 0
+     - 0
+     - FAIL
 
 Slack is in ps. ``twid`` ran on ``b0e5b16``, and ``fix``, ``loc_forney``, ``loc_deriv`` and
 ``loc_scale_table`` on ``888b4e9``, whose ev_fix and ev_loc are the RTL of the current tree. The die of ``twid`` is 43 um square, and the detailed router needed seven
@@ -1313,6 +1324,19 @@ Detailed routing of ``fix`` went from 1,760 violations to 143 after one iteratio
 then to none, and that of ``loc_forney`` from 2,444 to none. ``loc_deriv`` and ``loc_scale_table`` followed and passed, the latter in 137 minutes,
 119 of them in detailed routing (3,844 violations after the first iteration, none at the
 end, 6.3 GB at its peak). ``xform_transpose`` stopped in macro placement (MPL-0065).
+
+``make pnr-part-xform`` on ``062986b`` routed the part with no DRC violation and no
+unrouted net, but with -4,250 ps of setup and -4,916 ps of hold slack at the slow
+corner. Clock tree synthesis had built no tree (CTS-0105, then "found 0 clock nets"):
+the part passed its clock on to the transposer through an output port, the port
+buffering at placement put a buffer on the clock net, and the tool took that net as a
+tree already built. The launching flops of the worst path saw the clock 3,406 ps late
+with a slew of 10.8 ns. ``syn/partition.tcl`` now leaves the clock of a nested part out
+of the parent's ports, because in the assembled layout every part takes its clock from
+the tree and not through its parent. This concerns the six parts with nested parts
+(``top``, ``xform``, ``rdma``, ``wdma``, ``loc`` and ``kes``), of which only ``xform``
+had run. The netlist of ``xform`` now lacks only that port, and the part has not been
+laid out again.
 
 Earlier runs, on older RTL and under the 50 % cut budget: ``make pnr-part-twid`` passed
 every check on ``6c7f056`` (4,932 cells, 39 % utilization, +1,614 ps WC setup, +50 ps BC

@@ -30,8 +30,12 @@ Features not built
        iteration after 86 minutes, and it was stopped to keep the machine from running
        out of memory. The larger die at 20 % is the likely cause, so a fixed core size
        near the 30 % one with more room between the macros is the next setting to try.
-       ``xform`` ran beside it on the same tree (see the implementation notes, Routed
-       parts). The other 16 parts have not been started. Those include the
+       ``xform`` ran beside it on ``062986b`` and was routed with no DRC violation, but
+       failed timing by 4,250 ps (setup) and 4,916 ps (hold) at the slow corner,
+       because clock tree synthesis skipped a clock net that the part passed on to the
+       transposer through a port buffer. The partition no longer passes a clock to a
+       nested part, and ``xform`` has not run again (see the implementation notes,
+       Routed parts). The other 16 parts have not been started. Those include the
        seven parts whose paths through the part were registered after ``888b4e9``, and
        the parts with macros apart from ``xform_transpose``. ``make pnr`` has not run as a whole and the parts are not assembled. The eight
        parts that failed on ``b0e5b16`` on paths through the part, ``seq`` among
