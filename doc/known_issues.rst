@@ -252,20 +252,21 @@ Weaknesses found by review
      - Every task of ``make formal`` runs in ``make formal-ci``, and only ``bmc_q2_r4``
        is bounded shorter there (36 cycles, the depth of ``cover_q2_r4``, instead of
        40). The ring tasks ``abort_owner``, ``dispatch_entry``, ``record_owner``,
-       ``dispatch_enabled``, ``fetch_enabled``, ``abort_forward`` and
-       ``dispatch_order`` are unbounded only together with lemma assertions on ev_csr's
-       internal state, which are proved in the same task. ``pdr_q2_r2_dispatch_order``
-       is new and passed with every lemma in 765 s of process time (2,523 s wall clock),
-       run alone from a copy of the proof file with the same task, not yet through
-       ``make formal-ring-pdr_q2_r2_dispatch_order`` or ``make formal-ci``. ``fetch_slot``,
-       ``dispatch_due``, ``fetch_due`` and ``ack_due`` are still bounded (32 cycles in
-       ``bmc_q2_r2``, 24 in ``bmc_q3_r2`` and 40 in ``bmc_q2_r4``, 36 in
-       ``make formal-ci``). abc pdr with every lemma proved ``dispatch_due`` and all
-       but two lemmas as separate outputs, but the task had no result when it was
-       stopped, and the other three did not close in shorter runs (see the ring proofs'
-       README, Results). k-induction (smtbmc bitwuzla, depth 4) with every
-       lemma fails its induction step on the lemmas for all five. ``make formal-fix``
-       is new in ``make formal-ci`` and passed in 14 s on its own. The ev_wdma proof is
+       ``dispatch_enabled``, ``fetch_enabled`` and ``abort_forward`` are unbounded only
+       together with lemma assertions on ev_csr's internal state, which are proved in
+       the same task. ``dispatch_order``, ``fetch_slot``, ``dispatch_due``, ``fetch_due``
+       and ``ack_due`` are bounded only (32 cycles in ``bmc_q2_r2``, 24 in
+       ``bmc_q3_r2`` and 40 in ``bmc_q2_r4``, 36 in ``make formal-ci``). Twelve more
+       lemmas on ev_csr's heads, tails, fetch register, buffered entries, enables,
+       record engine and completion ring let abc pdr prove ``dispatch_order`` (749 s of
+       process time, ``make formal-ring-pdr_q2_r2_dispatch_order``), but not the other
+       four, and k-induction (smtbmc bitwuzla, depth 4) failed its induction step on the
+       lemmas for all five. With those lemmas in the harness, though left out of the
+       task, ``pdr_q2_r2_fetch_enabled`` ran into its limit of 1,800 s of process time
+       in a ``.ci/run`` (333 and 1,209 s in earlier runs without them), so the
+       lemmas and the unbounded ``dispatch_order`` were taken out again and are not in
+       the repository. ``make formal-fix`` runs in ``make formal-ci`` (8 s and 9 s of
+       process time there). The ev_wdma proof is
        bounded (20 cycles, and 13 for the record data). In the ``make formal-ci`` of the last ``make ci`` every task passed in
        1,873 s with 8 jobs beside the tests (load 8 to 10), against the aim of about 15
        minutes. ``record_order`` alone took 1,568 s there (1,167 s of process time), and
@@ -285,7 +286,8 @@ Weaknesses found by review
      - Yices 2.7.0 returns wrong models on the ring harness. ``quick_q2_r2`` with
        smtbmc yices in place of bitwuzla reports ``record_slot`` failing at step 19 in
        about 35 s of process time, alike with the six lemmas of the abort and entry
-       groups, with the twelve ``lemma_ring_*`` added and with every lemma removed. In
+       groups, with twelve more lemmas on ev_csr's ring state added and with every
+       lemma removed. In
        each trace a fetch-error record of queue 1 is offered with address 2^63 while the
        completion ring base and ``CQ_PROD`` are zero. The trace starts in reset, and
        replayed from its own initial state with ``sim`` in Yosys it offers the same

@@ -1442,13 +1442,8 @@ abort flag, enable and buffered descriptor against the harness's view), because 
 did not close either property alone once the next job could run beside the previous
 record. ``record_owner``, ``dispatch_enabled``, ``fetch_enabled`` and ``abort_forward``
 keep the abort, entry and enable lemmas beside their property, and none of them needed
-a bound. A fourth group, ``lemma_ring_*``, relates ev_csr's heads, tails, fetch
-register, buffered entries, enables, record engine and completion ring to the harness.
-It was written for ``dispatch_order``, ``fetch_slot``, ``dispatch_due``, ``fetch_due``
-and ``ack_due``, which are still bounded, because neither abc pdr nor k-induction
-closed any of them with every lemma (see the ring proofs' Results). The lemmas are
-also written as concurrent assertions, and ``make ring-sva`` passes with them at all
-three sizes.
+a bound. ``dispatch_order``, ``fetch_slot``, ``dispatch_due``, ``fetch_due`` and
+``ack_due`` are bounded only (see the known-issues list, Formal proofs in CI).
 
 Pass and buffer ports
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1744,11 +1739,8 @@ time in seconds. The ``pdr_q2_r2`` tasks are unbounded.
      - 10 of 10 tasks PASS
      - 10 of 10 tasks PASS
 
-``pdr_q2_r2_dispatch_order`` and ``formal-fix`` were added after these runs and have not
-run inside ``make formal-ci``. Run alone from a copy of the proof file with the same task, ``dispatch_order`` passed
-with every lemma in 2,523 s (765 s of process time) at a load average of 15 to 28, which puts it beside
-``record_order`` among the longest tasks, so it starts second. ``make formal-fix`` passed, ``formal-fix-prove`` in 14 s and
-``formal-fix-cover`` in 13 s (7 s of process time each).
+``formal-fix`` was added after these runs. In the ``.ci/run`` on the tree that added it,
+``formal-fix-prove`` and ``formal-fix-cover`` passed in 8 s and 9 s of process time.
 
 ``bmc_q2_r4_ci`` run alone (niced, beside two other proofs at a load average of about
 30, with two more lemma assertions in the harness than it has now) passed in 656 s, 186

@@ -40,8 +40,7 @@ formal:
 # and the short ones fill in around them.
 FORMAL_CI_JOBS ?= 8
 FORMAL_CI_TARGETS += formal-bank-map
-FORMAL_CI_FIRST = formal-ring-pdr_q2_r2_record_order formal-ring-pdr_q2_r2_dispatch_order \
-	formal-ring-bmc_q2_r4_ci \
+FORMAL_CI_FIRST = formal-ring-pdr_q2_r2_record_order formal-ring-bmc_q2_r4_ci \
 	formal-ring-bmc_q2_r2 formal-ring-pdr_q2_r2_ack_clean formal-ring-pdr_q2_r2_fetch_enabled \
 	formal-ring-pdr_q2_r2_abort_owner formal-ring-pdr_q2_r2_dispatch_enabled \
 	formal-ring-cover_q2_r2 formal-ring-pdr_q2_r2_record_owner \

@@ -881,76 +881,6 @@ module ev_ring_harness
       32'(formal_active) >= NumActive || !formal_aborting[formal_active[ActiveWidth-1:0]] ||
       out_abort_seen_q;
 
-  // Lemmas on ev_csr's ring pointers, fetch port, buffer, enables and completion ring. A
-  // dispatch moves ev_csr's head a cycle before the job is offered, and a fetch-error
-  // dispatch three cycles before its record, so the head runs one ahead of the harness's
-  // until the harness sees the job or the record start.
-  logic formal_error_ended;
-  logic formal_error_offer;
-  logic formal_record_open;
-  logic formal_ended_owner;
-  logic formal_record_known;
-  logic formal_ctrl_known;
-  logic formal_cq_known;
-  logic formal_fetch_request;
-  queue_set_t formal_head_ahead;
-  queue_set_t formal_head_known;
-  queue_set_t formal_tail_known;
-  queue_set_t formal_slot_known;
-  queue_set_t formal_fetch_known;
-  queue_set_t formal_fresh_known;
-  queue_set_t formal_error_known;
-  queue_set_t formal_on_known;
-  ev_pkg::desc_fetch_req_t formal_fetch_req;
-
-  assign formal_error_ended = formal_job_state == 2'd3 && u_csr.u_sched.active_fetch_error_q;
-  assign formal_error_offer = cpl_start && u_csr.u_sched.record_fetch_error_q;
-  assign formal_record_open = (u_csr.u_sched.record_state_q == 2'd2 && !cpl_start) ||
-      u_csr.u_sched.record_state_q == 2'd3;
-  assign formal_ended_owner = formal_job_state != 2'd3 || u_csr.u_sched.active_fetch_error_q ||
-      (out_valid_q && out_queue_q == formal_active && out_phase_q == OutEnded);
-  assign formal_record_known = rec_valid_q == formal_record_open && (!rec_valid_q ||
-      (rec_queue_q == u_csr.u_sched.record_queue_q &&
-       rec_fetch_error_q == u_csr.u_sched.record_fetch_error_q));
-  assign formal_ctrl_known = !u_csr.halted_q && (!ctrl_sure_q || u_csr.ctrl_enable_q == ctrl_on_q);
-  assign formal_cq_known = ring_index_t'(u_csr.u_sched.prod_q) == cq_prod_q &&
-      u_csr.u_sched.phase_q == cq_phase_q && (ring_index_t'(u_csr.cq_cons_q) == cq_cons_q ||
-      (cq_cons_inflight_q && ring_index_t'(u_csr.cq_cons_q) == cq_cons_new_q));
-  assign formal_fetch_req = u_csr.u_fetch.req_q;
-  assign formal_fetch_request = !u_csr.u_fetch.valid_q ||
-      (32'(formal_fetch_req.queue) < NumActive &&
-       formal_fetch_req.ring_index ==
-       ring_index_t'(u_csr.head[formal_fetch_req.queue[ActiveWidth-1:0]]) &&
-       formal_fetch_req.addr == host_addr_t'(formal_fetch_req.ring_index) << DescShift);
-
-  for (genvar queue = 0; queue < NumActive; queue++) begin : g_formal_ring
-    logic entry_valid;
-    logic entry_error;
-    ring_index_t head;
-    assign entry_valid = u_csr.g_queue[queue].u_queue.entry_valid_q;
-    assign entry_error = u_csr.g_queue[queue].u_queue.entry_error_q;
-    assign head = ring_index_t'(u_csr.head[queue]);
-    assign formal_head_ahead[queue] = (job_start && 32'(job_queue) == queue) ||
-        (formal_error_ended && 32'(formal_active) == queue) ||
-        (formal_error_offer && 32'(u_csr.u_sched.record_queue_q) == queue);
-    assign formal_head_known[queue] =
-        head == ((head_q[queue] + ring_index_t'(formal_head_ahead[queue])) & RingMask);
-    assign formal_tail_known[queue] =
-        ring_index_t'(u_csr.g_queue[queue].u_queue.tail_q) == tail_q[queue] ||
-        (tail_inflight_q[queue] &&
-         ring_index_t'(u_csr.g_queue[queue].u_queue.tail_q) == tail_new_q[queue]);
-    assign formal_slot_known[queue] = u_csr.g_queue[queue].u_queue.base_q == '0 &&
-        (u_csr.g_queue[queue].u_queue.slot_stale_q ||
-         u_csr.g_queue[queue].u_queue.slot_addr_q == host_addr_t'(head) << DescShift);
-    assign formal_fetch_known[queue] = u_csr.fetching[queue] ==
-        (fetch_busy_q[queue] || (fetch_start && 32'(fetch_queue) == queue));
-    assign formal_fresh_known[queue] = buf_state_q[queue] != BufFresh ||
-        formal_head_ahead[queue] || (entry_valid && entry_error == buf_error_q[queue]);
-    assign formal_error_known[queue] = !entry_valid || !entry_error ||
-        (buf_state_q[queue] != BufEmpty && buf_error_q[queue] && buf_ring_q[queue] == head);
-    assign formal_on_known[queue] = !surely_on_q[queue] || u_csr.g_queue[queue].u_queue.enable_q;
-  end
-
   // Assertions stay out of the formatter's reach so that one check reads as one line
   // verilog_format: off
 `ifdef FORMAL
@@ -1051,18 +981,6 @@ module ev_ring_harness
       lemma_abort_run : assert (formal_run_abort);
       lemma_entry_known : assert (&formal_entry_known);
       lemma_enable_known : assert (&formal_enable_known);
-      lemma_ring_head : assert (&formal_head_known);
-      lemma_ring_tail : assert (&formal_tail_known);
-      lemma_ring_slot : assert (&formal_slot_known);
-      lemma_ring_request : assert (formal_fetch_request);
-      lemma_ring_fetch : assert (&formal_fetch_known);
-      lemma_ring_fresh : assert (&formal_fresh_known);
-      lemma_ring_error : assert (&formal_error_known);
-      lemma_ring_on : assert (&formal_on_known);
-      lemma_ring_ended : assert (formal_ended_owner);
-      lemma_ring_record : assert (formal_record_known);
-      lemma_ring_ctrl : assert (formal_ctrl_known);
-      lemma_ring_cq : assert (formal_cq_known);
 
       cover_first_record : cover (cpl_start);
       cover_aborted_record : cover (record_aborted_o);
@@ -1139,18 +1057,6 @@ module ev_ring_harness
   lemma_abort_run : assert property (formal_run_abort);
   lemma_entry_known : assert property (&formal_entry_known);
   lemma_enable_known : assert property (&formal_enable_known);
-  lemma_ring_head : assert property (&formal_head_known);
-  lemma_ring_tail : assert property (&formal_tail_known);
-  lemma_ring_slot : assert property (&formal_slot_known);
-  lemma_ring_request : assert property (formal_fetch_request);
-  lemma_ring_fetch : assert property (&formal_fetch_known);
-  lemma_ring_fresh : assert property (&formal_fresh_known);
-  lemma_ring_error : assert property (&formal_error_known);
-  lemma_ring_on : assert property (&formal_on_known);
-  lemma_ring_ended : assert property (formal_ended_owner);
-  lemma_ring_record : assert property (formal_record_known);
-  lemma_ring_ctrl : assert property (formal_ctrl_known);
-  lemma_ring_cq : assert property (formal_cq_known);
 `endif
   // verilog_format: on
 

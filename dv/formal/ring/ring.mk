@@ -14,23 +14,17 @@ RING_CSR_RTL = rtl/pkg/ev_pkg.sv $(shell sed -e 's/\#.*//' $(RING_CSR_FILELIST) 
 # checks of every property and the covers
 RING_PDR_PROPS = record_order record_single dispatch_entry dispatch_single record_owner record_due end_taken \
 	fetch_single dispatch_slot record_slot dispatch_enabled fetch_enabled ack_clean ack_expected \
-	abort_forward abort_owner abort_held fetch_stable job_stable cpl_stable dispatch_order
+	abort_forward abort_owner abort_held fetch_stable job_stable cpl_stable
 RING_PDR_SIZES = q2_r2
 RING_PDR_TASKS = $(foreach size,$(RING_PDR_SIZES),$(addprefix pdr_$(size)_,$(RING_PDR_PROPS)))
 RING_BMC_TASKS = bmc_q2_r2 bmc_q3_r2 bmc_q2_r4
 RING_COVER_TASKS = cover_q2_r2 cover_q2_r4
 RING_TASKS = $(RING_PDR_TASKS) $(RING_BMC_TASKS) $(RING_COVER_TASKS)
 
-# Unbounded proofs that abc pdr has not closed yet, each with every lemma. They are not in
-# make formal, and each can be run as its own target.
-RING_OPEN_PROPS = fetch_slot dispatch_due fetch_due ack_due
-RING_OPEN_TASKS = $(addprefix pdr_q2_r2_,$(RING_OPEN_PROPS))
-
 # formal-ci runs bmc_q2_r4 to 36 cycles, the depth at which cover_q2_r4 reaches a job
 # beside a record, and every other task as make formal does
 RING_CI_TASKS = $(patsubst bmc_q2_r4,bmc_q2_r4_ci,$(RING_TASKS))
-RING_TASK_RUNS = $(addprefix formal-ring-,$(RING_TASKS) $(RING_OPEN_TASKS) bmc_q2_r4_ci quick_q2_r2 \
-	quick_q2_r2_reset1)
+RING_TASK_RUNS = $(addprefix formal-ring-,$(RING_TASKS) bmc_q2_r4_ci quick_q2_r2 quick_q2_r2_reset1)
 # CPU-time limit of each task, as in formal_task
 # Process time grows with the load: record_order took 180 s on one loaded run and 833 s
 # inside a make ci on eight cores, so the limit leaves room for that

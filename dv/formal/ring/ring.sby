@@ -8,10 +8,7 @@
 # assertions on ev_csr's own state beside their property, because pdr did not close the
 # property alone within the task limit: abort_owner the abort lemmas, dispatch_entry the
 # abort and entry lemmas, and record_owner, dispatch_enabled, fetch_enabled and
-# abort_forward the abort, entry and enable lemmas. The lemma_ring_* group is left out of
-# the bmc and cover tasks (tag base) so that their run times stay as they were.
-# dispatch_order keeps every lemma. So do the pdr_q2_r2 tasks of fetch_slot, dispatch_due,
-# fetch_due and ack_due, which have not closed and are not in make formal. bmc_q2_r2_abort_owner and bmc_q2_r2_dispatch_entry check
+# abort_forward all of them. bmc_q2_r2_abort_owner and bmc_q2_r2_dispatch_entry check
 # the two properties alone to depth 46, where cover_q2_r2 reaches its last cover; they
 # are not in make formal. bmc_q2_r4_ci is bmc_q2_r4 at 36 cycles, where cover_q2_r4
 # reaches its cover, and runs in make formal-ci in its place.
@@ -76,21 +73,16 @@ pdr_q2_r4_abort_held q2 r4 pdr abort_held
 pdr_q2_r4_fetch_stable q2 r4 pdr fetch_stable
 pdr_q2_r4_job_stable q2 r4 pdr job_stable
 pdr_q2_r4_cpl_stable q2 r4 pdr cpl_stable
-bmc_q2_r2 q2 r2 bmc base
-bmc_q3_r2 q3 r2 bmc base
-bmc_q2_r4 q2 r4 bmc base
-bmc_q2_r4_ci q2 r4 bmc base
+bmc_q2_r2 q2 r2 bmc
+bmc_q3_r2 q3 r2 bmc
+bmc_q2_r4 q2 r4 bmc
+bmc_q2_r4_ci q2 r4 bmc
 bmc_q2_r2_abort_owner q2 r2 bmc abort_owner
 bmc_q2_r2_dispatch_entry q2 r2 bmc dispatch_entry
-cover_q2_r2 q2 r2 cover base
-cover_q2_r4 q2 r4 cover ovl base
+cover_q2_r2 q2 r2 cover
+cover_q2_r4 q2 r4 cover ovl
 quick_q2_r2 q2 r2 bmc
 quick_q2_r2_reset1 q2 r2 bmc reset1
-pdr_q2_r2_dispatch_order q2 r2 pdr dispatch_order
-pdr_q2_r2_fetch_slot q2 r2 pdr fetch_slot
-pdr_q2_r2_dispatch_due q2 r2 pdr dispatch_due
-pdr_q2_r2_fetch_due q2 r2 pdr fetch_due
-pdr_q2_r2_ack_due q2 r2 pdr ack_due
 
 [options]
 pdr: mode prove
@@ -124,32 +116,26 @@ r2: -G LgRing=1 -G LgCq=1
 r4: -G LgRing=2 -G LgCq=2
 prep -top ev_ring_harness
 ovl: chformal -cover -remove t:$check c:*cover_overlap %d
-base: chformal -assert -remove c:lemma_ring_*
 record_order: chformal -assert -remove t:$check c:record_order %d
 record_single: chformal -assert -remove t:$check c:record_single %d
 dispatch_entry: chformal -assert -remove t:$check c:dispatch_entry c:lemma_abort_* c:lemma_entry_* %u %u %d
 dispatch_single: chformal -assert -remove t:$check c:dispatch_single %d
-record_owner: chformal -assert -remove t:$check c:record_owner c:lemma_abort_* c:lemma_entry_* c:lemma_enable_* %u %u %u %d
+record_owner: chformal -assert -remove t:$check c:record_owner c:lemma_* %u %d
 record_due: chformal -assert -remove t:$check c:record_due %d
 end_taken: chformal -assert -remove t:$check c:end_taken %d
 fetch_single: chformal -assert -remove t:$check c:fetch_single %d
 dispatch_slot: chformal -assert -remove t:$check c:dispatch_slot %d
 record_slot: chformal -assert -remove t:$check c:record_slot %d
-dispatch_enabled: chformal -assert -remove t:$check c:dispatch_enabled c:lemma_abort_* c:lemma_entry_* c:lemma_enable_* %u %u %u %d
-fetch_enabled: chformal -assert -remove t:$check c:fetch_enabled c:lemma_abort_* c:lemma_entry_* c:lemma_enable_* %u %u %u %d
+dispatch_enabled: chformal -assert -remove t:$check c:dispatch_enabled c:lemma_* %u %d
+fetch_enabled: chformal -assert -remove t:$check c:fetch_enabled c:lemma_* %u %d
 ack_clean: chformal -assert -remove t:$check c:ack_clean %d
 ack_expected: chformal -assert -remove t:$check c:ack_expected %d
-abort_forward: chformal -assert -remove t:$check c:abort_forward c:lemma_abort_* c:lemma_entry_* c:lemma_enable_* %u %u %u %d
+abort_forward: chformal -assert -remove t:$check c:abort_forward c:lemma_* %u %d
 abort_owner: chformal -assert -remove t:$check c:abort_owner c:lemma_abort_* %u %d
 abort_held: chformal -assert -remove t:$check c:abort_held %d
 fetch_stable: chformal -assert -remove t:$check c:fetch_stable %d
 job_stable: chformal -assert -remove t:$check c:job_stable %d
 cpl_stable: chformal -assert -remove t:$check c:cpl_stable %d
-dispatch_order: chformal -assert -remove t:$check c:dispatch_order c:lemma_* %u %d
-fetch_slot: chformal -assert -remove t:$check c:fetch_slot c:lemma_* %u %d
-dispatch_due: chformal -assert -remove t:$check c:dispatch_due c:lemma_* %u %d
-fetch_due: chformal -assert -remove t:$check c:fetch_due c:lemma_* %u %d
-ack_due: chformal -assert -remove t:$check c:ack_due c:lemma_* %u %d
 
 [files]
 rtl/pkg/ev_pkg.sv rtl/pkg/ev_pkg.sv
