@@ -374,3 +374,19 @@ Weaknesses found by review
        there they are 256 bits. The next largest is ev_id_ctx at 2,240 bits. The bitmaps
        of ev_rdma also make its pointer table the slowest module for ABC (about 16
        minutes).
+   * - Assumptions that only simulation checks
+     - ev_seq and ev_seq_dec_tile take ``bad_count_i`` a cycle early. This is right only
+       while the count does not move in the cycle of a pass handshake with ev_fix on, or
+       while a solve is offered, which the simulation assertions at the end of both
+       modules check and no proof does. We argue that a mark cannot land there in the
+       decode flow, because a tile reload comes between the marks and the next solve or
+       fix pass. ``ext_pass_q`` and ``ext_done_q`` in ev_seq_route have no reset, so in a
+       four-state simulation the pass done toward ev_loc and ev_kes is X until the
+       first pass ends. With the clock running through reset they are loaded before
+       reset ends.
+   * - Assertions that have not been seen to fire
+     - ev_rdma's ``a_ctx_for_lookup`` checks only that the lookup register's context
+       was read for the beat's ID, not the context itself, which ev_rdma_ret cannot
+       see. ``a_free_busy_id``, which now covers every entry of the AR queue, has not
+       been seen to fire on a planted fault. ``dv/mutants/run.sh`` counts a unit test
+       that exits with status 1 as a kill without telling a crash from a failed check.
