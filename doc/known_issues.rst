@@ -388,5 +388,7 @@ Weaknesses found by review
      - ev_rdma's ``a_ctx_for_lookup`` checks only that the lookup register's context
        was read for the beat's ID, not the context itself, which ev_rdma_ret cannot
        see. ``a_free_busy_id``, which now covers every entry of the AR queue, has not
-       been seen to fire on a planted fault. ``dv/mutants/run.sh`` counts a unit test
-       that exits with status 1 as a kill without telling a crash from a failed check.
+       been seen to fire on a planted fault. ``dv/mutants/run.sh`` counts a run as a kill
+       when it exits non-zero and its log holds fail, assertion, watchdog or mismatch,
+       so a unit target whose summary reports a failed run after a crash counts too.
+       The logs of rows 18 and 70 show only such a summary.
