@@ -14,11 +14,20 @@ FORMAL_BIND = $(FORMAL_BIND_ROUTE) $(FORMAL_BIND_WDMA)
 # PASS; a failure, an unknown result or a time-out fails the target. The limit is CPU
 # time per process (ulimit -t), so that a shared machine does not turn a slow run into a
 # failure, and the wall clock is cut at FORMAL_WALL_FACTOR times the limit.
+# The process time of an abc pdr task on the same files changes from run to run by more
+# than ten times (abort_owner 25 s in one run, past 1,800 s in another), so a task that
+# ends with no result at all, neither PASS nor FAIL, runs once more. A counterexample
+# fails at once, and a second run without a result fails the target.
 FORMAL_WALL_FACTOR ?= 3
 define formal_task
 	@mkdir -p $(3)
 	@log=$(3)/$(2).log; \
-	( ulimit -t $(4); timeout $$(( $(FORMAL_WALL_FACTOR) * $(4) )) $(SBY) -f -d $(3)/$(2) $(1) $(2) ) > $$log 2>&1; \
+	for attempt in 1 2; do \
+		( ulimit -t $(4); timeout $$(( $(FORMAL_WALL_FACTOR) * $(4) )) $(SBY) -f -d $(3)/$(2) $(1) $(2) ) > $$log 2>&1; \
+		if grep -qE 'DONE \((PASS|FAIL)' $$log || [ $$attempt -eq 2 ]; then break; fi; \
+		mv $$log $$log.first; \
+		echo "$(notdir $(3)) $(2): no result in the first run (log $$log.first), running it again"; \
+	done; \
 	if grep -q 'DONE (PASS, rc=0)' $$log; then \
 		echo "$(notdir $(3)) $(2): PASS in $$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$$/\1/p' $$log | head -1) s" \
 			"($$(sed -n 's/.*Elapsed process time.*(\([0-9]*\))$$/\1/p' $$log | head -1) s process)"; \
