@@ -77,8 +77,8 @@ Features not built
        the part. The added flops cost cycles: each pass of ev_loc and ev_kes spends two
        more in ev_seq's router, every read return and descriptor fetch one more, and a
        write_done leaves two cycles after its last B (one before). Small ENCODE jobs
-       with near memory fell from 4.57 to 4.34 jobs per 1,000 cycles
-       (``tb-test-host_small_jobs``). The rdma change also lets a command that ends in
+       with near memory fell from 4.57 to 4.30 jobs per 1,000 cycles
+       (``tb-test-host_small_jobs``), 4.34 before the buffer-port registers of ev_seq. The rdma change also lets a command that ends in
        the cycle of a stop keep its load_done (ev_rdma section, Stop and errors). The
        wait of ev_seq's router for ev_fix now rests on ev_fix turning busy only under a
        pass in flight. ``make formal-fix`` proves the half of this that lies in ev_fix
@@ -136,8 +136,8 @@ Missed or reduced figures
    * - Figure
      - Reason
    * - REPAIR solve time
-     - A solve at n - k = 256 takes 2,072, 26,307 and 213,501 cycles for 1, 16 and
-       128 errors at 16 lanes (``make kes-unit``, test ``perf``), 1.44, 1.14 and 1.16
+     - A solve at n - k = 256 takes 2,078, 26,403 and 214,269 cycles for 1, 16 and
+       128 errors at 16 lanes (``make kes-unit``, test ``perf``), 1.44, 1.15 and 1.16
        times the model's solver count of 1,440, 23,040 and 184,320 cycles. There is
        no target for it.
    * - VERIFY with bad columns

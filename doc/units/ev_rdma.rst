@@ -286,7 +286,7 @@ Each read return takes one cycle more for the lookup register, and a descriptor
 fetch one more for its registered return and handshake. The ENCODE rate stays at
 4.911 data symbols per cycle (``make tb-test-encode_perf``), because reads are
 far ahead of the transform there. Small jobs with near memory wait on every return
-and run at 4.34 jobs per 1,000 cycles on one queue (``make tb-test-host_small_jobs``).
+and run at 4.30 jobs per 1,000 cycles on one queue (``make tb-test-host_small_jobs``).
 
 Storage
 -------

@@ -41,10 +41,10 @@ The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 | Parity-buffer reads per butterfly, same workload | reported | 0.333 | `make tb-test-encode_perf` |
 | RECOVER (4096, 2048), 2,048 erased, 4 KiB shards, latency 300 to 400 cycles | within 1.3x of the model's bound of 5,788,288 cycles | 6,127,725 cycles, 1.059x | `make tb-test-recover_perf` (bound: `make model-count`) |
 | Erasure locator of (4096, 2048), 2,048 erased | about 60,000 cycles (plan) | 32,184 cycles | `make loc-unit` |
-| REPAIR solve at n - k = 256, 1, 16 and 128 errors | none | 2,072, 26,307 and 213,501 cycles (model: 1,440, 23,040 and 184,320 solver cycles at 16 butterflies per cycle) | `make kes-unit` |
+| REPAIR solve at n - k = 256, 1, 16 and 128 errors | none | 2,078, 26,403 and 214,269 cycles (model: 1,440, 23,040 and 184,320 solver cycles at 16 butterflies per cycle) | `make kes-unit` |
 | Abort during a REPAIR or VERIFY solve | none | ABORT_DONE 196 to 264 cycles after the ABORT write, ev_kes idle after 174 to 219 | `make tb-test-repair_stop`, `make tb-test-verify_stop` |
 | Idle clock gating and quiesce | enables low 64 cycles after idle, quiesce accepted within 256 cycles | every enable low 64 cycles after the last unit activity, which is the last write response; idle quiesce accepted after 11 cycles | `make tb-test-power_idle_gating`, `make tb-test-power_quiesce` |
-| Small-job throughput: ENCODE (16, 8), 64-byte shards, rung back to back | reported, no target | 4.34 jobs per 1,000 cycles on one queue and 4.35 on eight queues with near memory (2 to 12 cycles); 0.59 and 0.59 with memory latency 300 to 400 cycles | `make tb-test-host_small_jobs` |
+| Small-job throughput: ENCODE (16, 8), 64-byte shards, rung back to back | reported, no target | 4.30 jobs per 1,000 cycles on one queue and 4.31 on eight queues with near memory (2 to 12 cycles); 0.59 and 0.59 with memory latency 300 to 400 cycles | `make tb-test-host_small_jobs` |
 | Parity write-out of ENCODE (1024, 960), 4 KiB shards | reported, no target | one 32-beat burst per tile row (mean 32.00 beats); 0.356 write beats per cycle during write-out | `make tb-test-host_write_bursts` |
 | Line and branch coverage of the unit and top-level tests | 90 % per unit and for the whole block, every cover point hit | whole block 97.0 % of lines and 97.6 % of branches, every unit at 93.1 % or more; 62 of 63 cover points hit (`invalid_lg_n_c` cannot be reached in the default build); from the 270 runs of one `.ci/run` | `make coverage` |
 | Clock, full-size design after synthesis, ASAP7 | 360 MHz | met on `d93955c`, before the registers added at the layout cuts: 827,244 cells, 80,163 flops, 1,664 macros, 410,833 um2; +767.8 ps worst setup slack at the slow corner (+1,029.9 ps register to register), +1.4 ps worst hold slack at the fast corner after the pre-placement hold repair, ideal clock and no wire model, no slew or capacitance violation | `make synth` |
