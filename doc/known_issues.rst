@@ -165,7 +165,23 @@ Missed or reduced figures
      - A solve drops the prefetched next tile, which costs one more tile load per
        solve.
    * - CI time
-     - One ``.ci/run`` on a clean clone of ``24a010f`` with an empty HOME and a cold
+     - ``.ci/run`` has not passed to its end on the current tree. Two runs on clean
+       clones with an empty HOME and a cold compiler cache each stopped on one abc pdr
+       task that ran past its limit of 1,800 s of process time with no result. The
+       first, on ``5b297cb`` beside the configuration sweep, stopped on
+       ``pdr_q2_r2_fetch_enabled`` (1,809 s) after the ring lemmas that have since been
+       taken out. The second, on ``77f8cc1`` with nothing else running, stopped after
+       2,327 s on ``pdr_q2_r2_abort_owner`` (1,813 s, where the first run took 33 s),
+       and make started nothing after it. A formal task that ends with no result now
+       runs once more. On the tree with that change ``make formal-ci`` passed every
+       task in 672 s with 6 jobs, none run twice, and the parts that neither run
+       reached passed on their own: the 19 top-level tests left over (``make
+       tb-test-NAME``), mutant rows 13, 15 to 17, 24, 25, 42, 43, 48, 57, 58, 63, 65 to
+       68 and 75 (all killed), ``make sweep-ci`` and ``make elab``. Lint, the unit
+       tests, 54 top-level tests (``recover_perf`` among them, at 6,127,725 cycles)
+       and mutant rows 4 to 8 and 71 to 74 and 76 passed in the two runs. The other
+       mutant rows and ``make coverage`` have not run on the current tree. Before
+       that, one ``.ci/run`` on a clean clone of ``24a010f`` with an empty HOME and a cold
        compiler cache passed in 3,427 s (57.1 minutes) on eight cores, against the aim
        of half an hour. Two layout parts ran beside it at the lowest priority.
        ``make formal-ci`` took 1,456 s of it, ``tb-test-recover_perf`` ended at
@@ -275,8 +291,10 @@ Weaknesses found by review
        at 14 to 37, passed every task in 3,889 s with 8 jobs, ``record_order`` in 204 s
        of process time but ``fetch_enabled`` in 1,209 s (333 s in ``make ci``), so the
        aim has not been shown to be met. The process time of one task changes a lot from
-       run to run (``record_order`` 180, 833, 1,167 and 204 s, ``abort_owner`` 256 and
-       25 s), and we do not know why. Lemmas that tie ev_csr's head and dispatched slot
+       run to run (``record_order`` 180, 833, 1,167 and 204 s, ``abort_owner`` 256, 25
+       and 33 s and once past its 1,800 s limit), and we do not know why. A task that
+       ends with no result therefore runs once more, which makes a CI failure from one
+       slow run unlikely but does not rule it out. Lemmas that tie ev_csr's head and dispatched slot
        to the harness's next record index held to 20 cycles and in the q2_r2 run of
        ``make ring-sva``, but abc pdr had not closed ``record_order`` with them after 2
        to 4 minutes of process time in four tries, so they were left out. A bounded

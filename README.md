@@ -81,7 +81,10 @@ block. The register header for software is `sw/ev_regs.h`. The specification is 
 
 `.ci/run` installs what the tests need (galois from PyPI, z3 and ccache when missing) and runs
 `make ci`, which is `make lint`, `make test`, `make elab`, `make formal-ci`, `make coverage` and
-`make mutants` in one make. On a clean clone with an empty HOME and a cold compiler cache
-it passed in 57.1 minutes on eight cores (62 mutant rows, 60 killed and 2 waived), with two layout parts running beside it at the lowest priority, against the aim of half an hour.
+`make mutants` in one make. On a clean clone of `24a010f` with an empty HOME and a cold
+compiler cache it passed in 57.1 minutes on eight cores (62 mutant rows, 60 killed and 2
+waived), against the aim of half an hour. On the current tree it has not run to its end:
+its two runs stopped on formal tasks that ran past their CPU limit with no result, and the
+parts of `make ci` were then run on their own (see the known-issues list, CI time).
 It expects Verilator 5.052, Yosys with read_slang, SymbiYosys, slang and Verible on the
 PATH.
