@@ -290,7 +290,7 @@ Weaknesses found by review
        ``make formal-ci`` on its own, at nice 10 while other work kept the load average
        at 14 to 37, passed every task in 3,889 s with 8 jobs, ``record_order`` in 204 s
        of process time but ``fetch_enabled`` in 1,209 s (333 s in ``make ci``). On the
-       current tree, with little else running, ``make formal-ci FORMAL_CI_JOBS=6``
+       current tree, beside one engine build and unit mutant rows (load 10 to 14), ``make formal-ci FORMAL_CI_JOBS=6``
        passed every task in 672 s, within the aim, but inside ``.ci/run`` it has not
        been timed to its end on this tree (see CI time). The process time of one task changes a lot from
        run to run (``record_order`` 180, 833, 1,167 and 204 s, ``abort_owner`` 256, 25
