@@ -109,8 +109,8 @@ Features not built
        project's macro models, which the RTL tests never use, so a tiling fault in
        the RAM wrapper would first show there.
    * - Coverage shortfalls
-     - The 269 runs of one ``.ci/run`` on the current RTL give 97.0 % of lines and
-       97.4 % of branches over the whole block, every unit at 92.6 % or more (ev_rdma's
+     - The 278 runs of one ``.ci/run`` on ``6856268`` give 97.2 % of lines and
+       97.6 % of branches over the whole block, every unit at 93.4 % or more (ev_xform's
        lines the lowest), and ``make coverage`` passed. ev_seq's lines have left the shortfall list,
        because the stop-state tests reach its stop branches. Every cover point of the verification plan is
        hit by a test that checks the outcome, except ``invalid_lg_n_c``. The default
@@ -165,32 +165,21 @@ Missed or reduced figures
      - A solve drops the prefetched next tile, which costs one more tile load per
        solve.
    * - CI time
-     - ``.ci/run`` has not passed to its end on the current tree. Two runs on clean
-       clones with an empty HOME and a cold compiler cache each stopped on one abc pdr
-       task that ran past its limit of 1,800 s of process time with no result. The
-       first, on ``5b297cb`` beside the configuration sweep, stopped on
-       ``pdr_q2_r2_fetch_enabled`` (1,809 s) after the ring lemmas that have since been
-       taken out. The second, on ``77f8cc1`` with nothing else running, stopped after
-       2,327 s on ``pdr_q2_r2_abort_owner`` (1,813 s, where the first run took 33 s),
-       and make started nothing after it. A formal task that ends with no result now
-       runs once more. On the tree with that change ``make formal-ci`` passed every
-       task in 672 s with 6 jobs, none run twice, and the parts that neither run
-       reached passed on their own: the 19 top-level tests left over (``make
-       tb-test-NAME``), mutant rows 13, 15 to 17, 24, 25, 42, 43, 48, 57, 58, 63, 65 to
-       68 and 75 (all killed), ``make sweep-ci`` and ``make elab``. Lint, the unit
-       tests, 54 top-level tests (``recover_perf`` among them, at 6,127,725 cycles)
-       and mutant rows 4 to 8 and 71 to 74 and 76 passed in the two runs. The other
-       mutant rows and ``make coverage`` have not run on the current tree. Before
-       that, one ``.ci/run`` on a clean clone of ``24a010f`` with an empty HOME and a cold
-       compiler cache passed in 3,427 s (57.1 minutes) on eight cores, against the aim
-       of half an hour. Two layout parts ran beside it at the lowest priority.
-       ``make formal-ci`` took 1,456 s of it, ``tb-test-recover_perf`` ended at
-       2,483 s on its own -O2 build, and the 62 mutant rows (60 killed, 2 waived) ran
-       after their tests and ended the run. The ``ci-time`` lines of the log give the
-       start, end and CPU time of every recipe line of two minutes or more. The work
-       itself, about 23,500 CPU seconds, sets a floor of about 49 minutes on eight
-       cores, so ordering alone cannot reach the aim. The same run gave 97.0 % of
-       lines and 97.6 % of branches over 270 runs, every unit at 93.1 % or more.
+     - ``.ci/run`` on a clean clone of ``6856268`` with an empty HOME, a cold compiler
+       cache and no other build on the machine passed in 2,899 s (48.3 minutes) on eight
+       cores, against the aim of half an hour. ``make formal-ci`` took 779 s of it with 8
+       jobs (``record_order`` 379 s of process time, ``bmc_q2_r2`` 361 s), no task ran
+       twice, and ``tb-test-recover_perf`` ended at 1,677 s on its own -O2 build. The
+       last recipes were the 68 mutant rows (67 killed, row 69 waived) and the
+       instrumented unit builds of ``make coverage``. The ``ci-time`` lines of the log
+       give the start, end and CPU time of every recipe line of two minutes or more, and
+       add up to about 20,500 CPU seconds, which with the shorter lines sets a floor of
+       about 45 minutes on eight cores, so ordering alone cannot reach the aim. Two
+       earlier runs on clean clones stopped on one abc pdr task each that ran past its
+       limit of 1,800 s of process time with no result (``pdr_q2_r2_fetch_enabled`` on
+       ``5b297cb`` beside the configuration sweep, ``pdr_q2_r2_abort_owner`` on
+       ``77f8cc1``, a task that took 33 s in the other run). A formal task that ends with
+       no result now runs once more (see Formal proofs in CI).
    * - Pass overhead
      - One pass is in flight at a time, and each costs about 20 cycles of drain and
        set-up, 4 more with ev_fix on the path. The buffer-port request register in
@@ -291,8 +280,8 @@ Weaknesses found by review
        at 14 to 37, passed every task in 3,889 s with 8 jobs, ``record_order`` in 204 s
        of process time but ``fetch_enabled`` in 1,209 s (333 s in ``make ci``). On the
        current tree, beside one engine build and unit mutant rows (load 10 to 14), ``make formal-ci FORMAL_CI_JOBS=6``
-       passed every task in 672 s, within the aim, but inside ``.ci/run`` it has not
-       been timed to its end on this tree (see CI time). The process time of one task changes a lot from
+       passed every task in 672 s, and inside the ``.ci/run`` of ``6856268`` in 779 s with
+       8 jobs beside the tests, both within the aim (see CI time). The process time of one task changes a lot from
        run to run (``record_order`` 180, 833, 1,167 and 204 s, ``abort_owner`` 256, 25
        and 33 s and once past its 1,800 s limit), and we do not know why. A task that
        ends with no result therefore runs once more, which makes a CI failure from one

@@ -1236,11 +1236,9 @@ time than plain ones, but no test runs twice. ``tb-test-recover_perf`` has an
 uninstrumented build of its own, with one thread (see the implementation notes,
 Continuous integration time).
 
-The figures below come from the 94 unit and top-level runs of one ``make ci`` on the
-current RTL, read by ``dv/cov/cov_report.py`` as ``make coverage`` reads them. That make
-stopped after ``tb-test-repair_random`` ran past its wall-clock limit, so the runs of
-``sweep-ci``, ``repair_random`` and ``stop_states_reset`` are not in them, and ev_pkg,
-whose points are all constant functions, has no point left in them. Every unit meets
+The figures below come from the 278 unit and top-level runs of one ``.ci/run`` on a
+clean clone of ``6856268`` with an empty HOME, read by ``dv/cov/cov_report.py`` as
+``make coverage`` reads them, and ``make coverage`` passed in that run. Every unit meets
 90 % of its lines and branches, and every cover point but ``invalid_lg_n_c`` is hit. The exclusions are the default arms of
 three fully decoded state machines and the constant functions that build a localparam table or size (ev_twid, ev_gf_mul,
 ev_loc and ev_pkg), whose points never run.
@@ -1265,8 +1263,8 @@ ev_loc and ev_pkg), whose points never run.
      - 100.0
    * - ev_csr
      - 73
-     - 71
-     - 97.3
+     - 73
+     - 100.0
      - 166
      - 165
      - 99.4
@@ -1278,12 +1276,12 @@ ev_loc and ev_pkg), whose points never run.
      - 36
      - 100.0
    * - ev_kes
-     - 211
-     - 196
-     - 92.9
-     - 246
-     - 227
-     - 92.3
+     - 209
+     - 209
+     - 100.0
+     - 242
+     - 234
+     - 96.7
    * - ev_loc
      - 207
      - 203
@@ -1292,12 +1290,12 @@ ev_loc and ev_pkg), whose points never run.
      - 387
      - 99.7
    * - ev_pkg
+     - 6
+     - 6
+     - 100.0
      - 0
      - 0
-     - none
-     - 0
-     - 0
-     - none
+     - 100.0
    * - ev_pwr
      - 15
      - 15
@@ -1306,19 +1304,19 @@ ev_loc and ev_pkg), whose points never run.
      - 14
      - 100.0
    * - ev_rdma
-     - 121
-     - 111
-     - 91.7
-     - 152
-     - 144
+     - 132
+     - 125
      - 94.7
+     - 184
+     - 179
+     - 97.3
    * - ev_seq
-     - 284
-     - 272
-     - 95.8
-     - 466
-     - 445
-     - 95.5
+     - 293
+     - 281
+     - 95.9
+     - 490
+     - 473
+     - 96.5
    * - ev_spad
      - 40
      - 40
@@ -1341,12 +1339,12 @@ ev_loc and ev_pkg), whose points never run.
      - 16
      - 100.0
    * - ev_wdma
-     - 129
-     - 123
-     - 95.3
-     - 158
-     - 143
-     - 90.5
+     - 137
+     - 133
+     - 97.1
+     - 170
+     - 166
+     - 97.6
    * - ev_xform
      - 151
      - 141
@@ -1355,12 +1353,12 @@ ev_loc and ev_pkg), whose points never run.
      - 157
      - 93.5
    * - Whole design
-     - 1,290
-     - 1,231
-     - 95.4
-     - 1,916
-     - 1,840
-     - 96.0
+     - 1,322
+     - 1,285
+     - 97.2
+     - 1,980
+     - 1,933
+     - 97.6
 
 The stop-state tests reach ev_seq's stop branches, and ev_seq's lines have left the
 shortfall list. Those runs alone (``tb-test-stop_states_*``) give ev_seq 93.3 % of
