@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # Mutant rows of mutants.tsv, one at a time, and their summary.
-# Usage: dv/mutants/run.sh row ID          apply row ID to a copy of the tree and run its test
-#        dv/mutants/run.sh report [unit ...] summary of the rows of those units (no unit: every row)
-#        dv/mutants/run.sh follow            move the line numbers of rows whose lines moved
+# Usage: dv/mutants/run.sh row ID              apply row ID to a copy of the tree and run its test
+#        dv/mutants/run.sh classify LOG STATUS  result of a kept log and its make's exit status
+#        dv/mutants/run.sh report [unit ...]     summary of the rows of those units (no unit: every row)
+#        dv/mutants/run.sh follow                move the line numbers of rows whose lines moved
 # A mutant is killed when its test fails a check, an assertion or the cycle
-# watchdog. A build error or a wall-clock time-out is not a kill, and a row
-# that left no result fails the summary.
+# watchdog. A build error, a crash or a wall-clock time-out is not a kill, and a
+# row that left no result fails the summary.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -23,7 +24,31 @@ mkdir -p "$work"
 # that the fault changes are compiled again
 export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
 
-# One row: copy, apply, run, classify; writes and prints "id<TAB>unit<TAB>result"
+# Result of a run from its log and the exit status of its make. A kill needs a line that a
+# check prints: an ERROR line of a testbench, behind the [build] or build: prefix of its
+# recipe (the watchdogs print one too), or the simulator's message of a failed assertion,
+# $error or $fatal in a source file. A signal or a runtime error of the simulator with no
+# such line is a crash. The FAIL that a recipe prints for any failed run is no evidence.
+classify() {
+  awk -v status="$2" '
+    /^(\[[^]]*\] |[A-Za-z0-9_]+: )*ERROR([ :]|$)/ { check = 1 }
+    /%(Error|Fatal): [^ ]+\.(sv|svh|v):[0-9]+: Assertion failed in / { check = 1; next }
+    /^%Error(-[A-Z]+)?: [^ ]+\.(sv|svh|v):[0-9]+:[0-9]+: / { build = 1; next }
+    /%(Error|Fatal)(-[A-Z]+)?: / && !/%Error: (Exiting due to|Command Failed)/ { crash = 1 }
+    /(^|[^A-Za-z])(Segmentation fault|Aborted|Bus error|Illegal instruction|Floating point exception)/ { crash = 1 }
+    /core dumped|\(exit (129|1[3-5][0-9])[,)]|Error (129|1[3-5][0-9])$/ { crash = 1 }
+    /FAIL \(exit 124/ { timeout = 1 }
+    END {
+      if (status != 0 && check) print "killed"
+      else if (build) print "no-build"
+      else if (status != 0 && crash) print "crash"
+      else if (status == 124 || timeout) print "timeout"
+      else if (status != 0) print "error"
+      else print "survived"
+    }' "$1"
+}
+
+# One row: copy, apply, run, classify; writes "id<TAB>unit<TAB>result<TAB>status"
 run_row() {
   local id=$1 unit file line old new test
   local copy=$work/$id log current status result
@@ -57,27 +82,11 @@ PY
     timeout "${MUTANT_TIMEOUT:-900}" env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
       make -C "$copy" "$test" BUILD="$copy/build" JOBS="${JOBS:-2}" >"$log" 2>&1
     status=$?
-    if grep -qE "^%Error(-[A-Z]+)?: [^ ]+\.(sv|svh|v):[0-9]+:[0-9]+: " "$log" &&
-      ! grep -qiE "assertion|FAIL|watchdog|mismatch" "$log"; then
-      result=no-build
-    elif [ "$status" -ne 0 ] && awk '/FAIL \(exit 124/ { next }
-      tolower($0) ~ /fail|assertion|watchdog|mismatch|never finished/ { found = 1 }
-      END { exit !found }' "$log"; then
-      # A check or the cycle watchdog fired, even if a later run then hit the time-out. A
-      # simulation that only ran into its own time-out (exit 124) is no evidence, and the
-      # pattern is "assertion", because make echoes the --assert of every Verilator build.
-      result=killed
-    elif [ "$status" -eq 124 ] || grep -qE "FAIL \(exit 124" "$log"; then
-      result=timeout
-    elif [ "$status" -ne 0 ]; then
-      result=error
-    else
-      result=survived
-    fi
+    result=$(classify "$log" "$status")
   fi
   [ -n "${log:-}" ] && cp "$log" "$work/$id.log"
   [ "$result" = killed ] && rm -rf "$copy"
-  printf '%s\t%s\t%s\n' "$id" "$unit" "$result" >"$work/$id.result"
+  printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$result" "${status:-}" >"$work/$id.result"
   echo "mutant $id ($unit): $result"
 }
 
@@ -129,7 +138,8 @@ follow() {
 
 case ${1:-} in
   row) run_row "$2" ;;
+  classify) [ $# -eq 3 ] || { echo "usage: $0 classify LOG STATUS"; exit 2; }; classify "$2" "$3" ;;
   report) shift; report "$@" ;;
   follow) follow ;;
-  *) echo "usage: $0 row ID | report [unit ...] | follow"; exit 2 ;;
+  *) echo "usage: $0 row ID | classify LOG STATUS | report [unit ...] | follow"; exit 2 ;;
 esac
