@@ -408,7 +408,11 @@ Weaknesses found by review
      - ev_rdma's ``a_ctx_for_lookup`` checks only that the lookup register's context
        was read for the beat's ID, not the context itself, which ev_rdma_ret cannot
        see. ``a_free_busy_id``, which now covers every entry of the AR queue, has not
-       been seen to fire on a planted fault. ``dv/mutants/run.sh`` counts a run as a kill
-       when it exits non-zero and its log holds fail, assertion, watchdog or mismatch,
-       so a unit target whose summary reports a failed run after a crash counts too.
-       The logs of rows 18 and 70 show only such a summary.
+       been seen to fire on a planted fault. A mutant row is killed only by a line that
+       a testbench check, an assertion or a cycle watchdog printed, and a crash is a
+       result of its own that fails ``make mutants``. Classified again with that rule,
+       the logs of ``make ci`` on ``6856268`` keep every result (67 rows killed, row 69
+       waived). Rows 18 and 70 are killed by ev_wdma's assertions
+       ``a_spad_rsp_expected`` and ``a_strobe_nonempty``. A crash that a unit recipe does
+       not show (the ev_seq recipes show no runtime ``%Error``) counts as an error, which
+       is not a kill either.
