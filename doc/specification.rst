@@ -163,7 +163,11 @@ One struct, ``ev_pkg::ev_cfg_t``, sets every size. Two builds are shipped.
    * - ``pbuf_symbols``
      - 65,536
      - 2,048
-     - at most ``half_symbols``
+     - ``half_symbols`` / 2 to ``half_symbols``
+   * - ``kes_max_t``
+     - 256
+     - 256
+     - a power of two
    * - AXI data, address, ID
      - 512, 64, 6
      - 512, 64, 6
@@ -176,6 +180,10 @@ One struct, ``ev_pkg::ev_cfg_t``, sets every size. Two builds are shipped.
 The rule on ``half_symbols`` keeps every tile at least one bank row wide. Below it
 two rows of a narrow tile would share a bank word, which is why the 32-lane
 regression builds use 256 Ki-symbol halves.
+
+A decode tile keeps S in the parity buffer, up to N / 2 rows at the tile's width of
+half_symbols / N columns, so the buffer holds at least half of a half. ``kes_max_t`` is
+the largest n - k that REPAIR solves and sizes ev_kes's store.
 
 Storage and the bank map
 ------------------------

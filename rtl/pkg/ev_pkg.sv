@@ -109,14 +109,18 @@ package ev_pkg;
     return cfg.half_symbols / (2 * cfg.lanes);
   endfunction
 
-  // A tile is at least one bank row wide, or the bank word address aliases
+  // A tile is at least one bank row wide, or the bank word address aliases. A decode
+  // tile keeps S (up to N / 2 rows of the tile's width) in the parity buffer, so the
+  // buffer holds at least half of a half.
   function automatic bit cfg_legal(ev_cfg_t cfg);
     return (cfg.sym_width == 8 || cfg.sym_width == 16) &&
         (cfg.lanes == 4 || cfg.lanes == 8 || cfg.lanes == 16 || cfg.lanes == 32) &&
         (cfg.lg_n_max >= 2) && (cfg.lg_n_max <= cfg.sym_width - 1) &&
         (cfg.half_symbols >= (2 * cfg.lanes) << cfg.lg_n_max) &&
         (cfg.pbuf_symbols <= cfg.half_symbols) &&
+        (cfg.pbuf_symbols >= cfg.half_symbols / 2) &&
         (cfg.pbuf_symbols >= (2 * cfg.lanes) << (cfg.lg_n_max - 1)) &&
+        (cfg.kes_max_t >= 1) && ((cfg.kes_max_t & (cfg.kes_max_t - 1)) == 0) &&
         (cfg.axi_data_width == 512) && (cfg.num_queues == NumQueues);
   endfunction
 
