@@ -124,7 +124,24 @@ Features not built
 Failing tests
 -------------
 
-None. ``dv/tb/known_failures.txt`` is empty.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``csr-test-tail_rewind``
+     - A queue is a candidate whenever its descriptor buffer entry is full, so a
+       ``Q_TAIL`` write that makes the ring empty (tail equal to head) while the head
+       slot is prefetched does not stop its dispatch. The head then steps one past the
+       tail, the ring reads as holding 2^LG_ENTRIES - 1 descriptors, and the engine
+       fetches and runs the old slots after it. The test (8-slot ring, two
+       descriptors, tail written back to 1 while slot 1 is prefetched) stops on
+       ``not_past_tail_a`` in ev_csr_queue, and run past it, it sees four jobs and the
+       head at 4 after 1,000 cycles, against one job and the head at 1. The host
+       interface does not list the ring state among the candidate conditions, so
+       either it or ev_csr must change. The ring proofs do not see this, because
+       their host only moves the tail forward.
 
 Missed or reduced figures
 -------------------------

@@ -228,6 +228,12 @@ so that they stay readable. They cover:
 * ``job_abort_o`` only while the job of an aborting queue runs;
 * no wrap of the coalescing count, and the timer at rest while nothing is pending.
 
+Several of these restate the logic that they check and cannot fire: one dispatch at
+a time, at most two queues running, room and no halting record at a dispatch, the
+fetch grant only to a requesting queue, no wrap of the coalescing count (a count of
+255 raises before it can wrap) and the readys after ``hold_i``. They guard later
+edits but find no fault in the current logic.
+
 Verification
 ------------
 
@@ -246,14 +252,20 @@ a running job, of an idle queue and of a queue with a fetch in flight, fetch
 errors in queue order, record and status write errors (with a job running beside
 the failing record), coalescing by count, by
 timeout and by flush, the quiesce hold, reset in mid-traffic with a read in the
-first cycle after it, and a long random mix with aborts and enable changes. Each
-runs as its own ``csr-test-<name>`` target on a fixed seed.
+first cycle after it, a long random mix with aborts and enable changes, aborts
+written around the cycle of their queue's fetch grant (``abort_grant``), and a tail
+written back to the head while the head slot is prefetched (``tail_rewind``). Each
+runs as its own ``csr-test-<name>`` target on a fixed seed. ``tail_rewind`` fails on
+the current design, because the prefetched descriptor is still dispatched and the
+head passes the tail. It is in the known-failures list, so its target reports the
+failure without failing.
 
 A second test (``csr-regs-check``) builds a small C program against
 ``sw/ev_regs.h`` and a small SV program against ``ev_csr_regs_pkg`` and ``ev_pkg``.
 Both print every register offset, field position, code and descriptor and record
 layout, and the target fails on any difference.
 
-An abort or disable written in the very cycle that its queue's fetch is granted is
-not reached by the tests. It is held only by the assertion that an
-aborting queue with a fetch in flight has it marked for discard.
+An abort written in the very cycle that its queue's fetch is granted is reached by
+``abort_grant``, which moves the abort across the grant cycle and fails unless at
+least one abort lands in it. A disable written in that cycle is reached by no test,
+and no assertion checks its discard flag.

@@ -8,7 +8,8 @@ CSR_TB_DIR = dv/unit/csr
 CSR_TB_SRC = dv/tb/ev_tb_log.svh $(wildcard $(CSR_TB_DIR)/*.sv $(CSR_TB_DIR)/*.svh)
 CSR_TB_BIN = $(CSR_DIR)/tb_ev_csr
 CSR_TIMEOUT = 600
-CSR_TESTS = regs rings cq_full overlap wrr abort abort_grant fetch_error write_errors coalescing hold reset random
+CSR_TESTS = regs rings cq_full overlap wrr abort abort_grant fetch_error write_errors coalescing hold reset random \
+	tail_rewind
 CSR_TEST_RUNS = $(addprefix csr-test-,$(CSR_TESTS))
 
 .PHONY: csr-test csr-regs-check csr-lint csr-elab $(CSR_TEST_RUNS)
@@ -25,13 +26,21 @@ $(CSR_TB_BIN): $(CSR_FILELIST) $(CSR_RTL) $(CSR_PKG) $(CSR_TB_SRC)
 		$(CSR_TB_DIR)/tb_ev_csr.sv > $(CSR_DIR)/build.log 2>&1 \
 		|| { tail -40 $(CSR_DIR)/build.log; exit 1; }
 
-# Each run must print its own PASS line; a crash, a time-out or a missing line fails
-$(CSR_TEST_RUNS): csr-test-%: $(CSR_TB_BIN)
+# Each run must print its own PASS line; a crash, a time-out or a missing line fails.
+# A run listed in the known-failures list by its target name still runs and prints its
+# failure without failing the target, and fails it if it passes.
+$(CSR_TEST_RUNS): csr-test-%: $(CSR_TB_BIN) dv/tb/known_failures.txt
 	@log=$(CSR_DIR)/$*.log; \
 	timeout $(CSR_TIMEOUT) $(CSR_TB_BIN) $(SIM_RUN_FLAGS) +TEST=$* > $$log 2>&1; status=$$?; \
 	grep -E '^(PASS|FAIL|ERROR)|Assertion|%Error' $$log | head -20; \
-	if [ $$status -ne 0 ] || ! grep -q '^PASS ev_csr $*:' $$log; then \
-		echo "csr-test-$*: FAIL (exit $$status)"; exit 1; fi
+	known=$$(grep -E '^csr-test-$*( |$$)' dv/tb/known_failures.txt); \
+	if [ $$status -eq 0 ] && grep -q '^PASS ev_csr $*:' $$log; then \
+		if [ -n "$$known" ]; then echo "csr-test-$*: unexpected pass, listed as: $$known"; exit 1; fi; \
+	elif [ -n "$$known" ]; then \
+		echo "csr-test-$*: known failure ($$known)"; \
+	else \
+		echo "csr-test-$*: FAIL (exit $$status)"; exit 1; \
+	fi
 
 # The C header and the RTL must print the same offsets, fields, codes and layouts
 csr-regs-check: $(CSR_FILELIST) $(CSR_PKG) sw/ev_regs.h $(CSR_TB_DIR)/ev_regs_dump.c \

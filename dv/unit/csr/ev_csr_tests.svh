@@ -844,6 +844,35 @@ class ev_csr_tests;
     check_idle_pointers();
   endtask
 
+  // A tail written back to the head empties the ring, even while the head slot is
+  // prefetched. Nothing more may be dispatched and the head must stay at the tail.
+  task automatic test_tail_rewind();
+    bit [31:0] value;
+    knobs.job_length_min = 400;
+    knobs.job_length_max = 400;
+    sw.setup_cq(64'h0000_0001_0000_0000, 4);
+    sw.setup_queue(0, 64'h0000_0002_0000_0000, 3, 0);
+    sw.global_enable(1);
+    sw.submit(0, 2);
+    sw.wait_queue_status(0, QStatusRunningBit, 1);
+    sw.wait_queue_status(0, QStatusPrefetchedBit, 1);
+
+    // take the second descriptor back
+    sw.expected[0].pop_back();
+    sw.queue_tail[0] = 1;
+    sw.ring_doorbell(0);
+    sw.drain();
+    host.wait_cycles(1000);
+
+    host.read_ok(ev_csr_sw::qreg(0, QRegHead), value);
+    if (value != 1) ev_tb_log::error("tail_rewind", $sformatf("head %0d, tail 1", value));
+    if (sb.jobs.size() != 1)
+      ev_tb_log::error("tail_rewind", $sformatf("%0d jobs from a ring that held one", sb.jobs.size()
+                       ));
+    knobs.job_length_min = 4;
+    knobs.job_length_max = 60;
+  endtask
+
   // Everything at once, with random aborts and enables
 
   task automatic test_random();
@@ -908,6 +937,7 @@ class ev_csr_tests;
       "overlap": test_overlap();
       "reset": test_reset();
       "random": test_random();
+      "tail_rewind": test_tail_rewind();
       default: ev_tb_log::error("tb", $sformatf("unknown test %s", name));
     endcase
   endtask
