@@ -89,7 +89,10 @@ LoadPointers reads n entries of 64 bits from ``ptr_list_addr`` (8-byte aligned) 
 bursts split at 4 KiB, like one long row. The pointer writer puts one entry per
 cycle into the pointer table, so a beat takes eight cycles and the R channel is
 held meanwhile. Every entry with bit 0 set marks its position in ``bad_rows_o``
-and adds one to ``bad_count_o``. The walker does not start the command after a
+and adds one to ``bad_count_o``, in every job but VERIFY, which ignores the marks.
+ENCODE and DELTA get the marks as well, which does no harm, because only the decode
+flow reads the bitmaps and ev_seq reports the count only for the decode jobs and
+VERIFY. The walker does not start the command after a
 LoadPointers before the LoadPointers is done, so a lookup never sees a half-written
 table.
 
@@ -143,10 +146,14 @@ of the cancelled commands. A write whose slot is cancelled or failed is dropped 
 the head of the queue unless it is already offered to ev_spad, and an offered write
 stays until ev_spad takes it.
 
-A read response of SLVERR or DECERR on any beat of a load fails the job. The
-failing command and every later command of the job end with ``error`` = 1 and the
-same ``error_index``, issue no more reads, and have their returning beats discarded.
-The state clears at the next ``job_start_i`` or ``job_stop_i``. The index is the
+A read response of SLVERR or DECERR on any beat of a load fails the job. Every
+command in the slots at that time, earlier commands still in progress included, and
+every command accepted after it end with ``error`` = 1 and the same
+``error_index``, issue no more reads, and have their returning beats discarded. The
+failure reaches the slots two cycles after the failing beat leaves the lookup stage,
+so OKAY beats that pass the lookup in those two cycles are still written to the
+scratchpad. This does no harm, because ev_seq ends the job on the error. The state
+clears at the next ``job_start_i`` or ``job_stop_i``. The index is the
 list index of the shard, 0xFFFE for the pointer list and 0xFFFD for the DELTA new
 data. An error on a descriptor fetch only sets ``error`` in the descriptor response.
 
@@ -417,3 +424,8 @@ Each module ends with its concurrent assertions. Together they check that:
 * a row base address is even, a pointer-list address is 8-byte aligned and a
   descriptor address is 64-byte aligned;
 * the build configuration is legal (``ev_pkg::cfg_legal``).
+
+Some of these restate the logic that they check and cannot fire: at most
+``max_reads`` IDs busy, no R FIFO overflow (``RREADY`` is the FIFO's room) and no
+``load_done`` while ``idle_o`` is high. They guard later edits but find no fault in
+the current logic.

@@ -156,8 +156,10 @@ the completion record are never cancelled, and commands accepted after the stop 
 normally.
 
 ev_xform cannot stop a pass, so from the stop until ``job_start_i`` every beat on
-``beat_i`` is accepted and dropped, unless a WriteRows from ev_xform accepted after
-the stop is at the head. Scratchpad reads that are out at the stop are waited for
+``beat_i`` is accepted and dropped, unless a command accepted after the stop is at the
+head. A WriteRows from ev_xform then takes the beats as usual, and while a status-array
+or generated-row command runs they wait. ev_seq sends the status array only after the
+passes have ended, so in the job flow no beat waits on it. Scratchpad reads that are out at the stop are waited for
 and their data dropped.
 
 A B response of SLVERR or DECERR sets ``error`` in the command's ``write_done``,
@@ -446,6 +448,11 @@ Each module ends with its concurrent assertions. Together they check that:
 * no AW of a cancelled command is loaded after the cycle of the stop;
 * a slot count stays in range and ``write_done`` never fires while ``idle_o`` is
   high.
+
+Two of these restate the logic that they check and cannot fire: at most
+``max_writes`` IDs busy, and no ``write_done`` while ``idle_o`` is high (a done needs
+a valid slot, and ``idle_o`` needs none). The tag FIFO check is of the same kind,
+because both of its pushes wait for its room.
 
 The stop checker of the proofs (``ev_wdma_props``) is bound into every simulation
 build of the unit as well. It reads only the unit's ports. From the acknowledgement
