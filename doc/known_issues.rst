@@ -142,6 +142,15 @@ Failing tests
        interface does not list the ring state among the candidate conditions, so
        either it or ev_csr must change. The ring proofs do not see this, because
        their host only moves the tail forward.
+   * - ``csr-test-halt_clear``
+     - ev_csr loads ``ERROR`` only when ``STATUS.HALTED`` was clear in the cycle
+       before, and the W1C of ``HALTED`` clears ``ERROR``. A halt in the very cycle of
+       that W1C therefore keeps ``HALTED`` set, as a set wins over a clear, but leaves
+       ``ERROR`` at 0, so software sees a halt with no cause. It takes a second failure
+       while the first is being cleared, for example the record of the job that ran
+       beside a failed record failing too. The test fails both records of a round into
+       one slot and moves the clear across the second response. At the offset that
+       meets it, it reads ``STATUS`` 0x2 and ``ERROR`` 0, against cause 2.
 
 Missed or reduced figures
 -------------------------

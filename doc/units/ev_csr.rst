@@ -254,11 +254,13 @@ the failing record), coalescing by count, by
 timeout and by flush, the quiesce hold, reset in mid-traffic with a read in the
 first cycle after it, a long random mix with aborts and enable changes, aborts
 written around the cycle of their queue's fetch grant (``abort_grant``), and a tail
-written back to the head while the head slot is prefetched (``tail_rewind``). Each
-runs as its own ``csr-test-<name>`` target on a fixed seed. ``tail_rewind`` fails on
-the current design, because the prefetched descriptor is still dispatched and the
-head passes the tail. It is in the known-failures list, so its target reports the
-failure without failing.
+written back to the head while the head slot is prefetched (``tail_rewind``), and a
+record error in the cycle that software clears the halt before it (``halt_clear``).
+Each runs as its own ``csr-test-<name>`` target on a fixed seed. ``tail_rewind`` and
+``halt_clear`` fail on the current design (the prefetched descriptor is still
+dispatched and the head passes the tail, and ``ERROR`` reads 0 under a set
+``HALTED``). Both are in the known-failures list, so their targets report the failure
+without failing.
 
 A second test (``csr-regs-check``) builds a small C program against
 ``sw/ev_regs.h`` and a small SV program against ``ev_csr_regs_pkg`` and ``ev_pkg``.

@@ -873,6 +873,57 @@ class ev_csr_tests;
     knobs.job_length_max = 60;
   endtask
 
+  // A record error in the cycle that software clears the halt of the record before it.
+  // Both records of each round go to one slot, which fails, and the clear of the first
+  // halt is moved across the second record's response.
+  task automatic test_halt_clear();
+    bit [31:0] value;
+    longint unsigned slot_addr;
+    sw.setup_cq(64'h0000_0001_0000_0000, 3);
+    sw.setup_queue(0, 64'h0000_0002_0000_0000, 4, 0);
+    knobs.cpl_latency_min = 40;
+    knobs.cpl_latency_max = 40;
+    knobs.cpl_ready_pct = 100;
+    knobs.job_length_min = 10;
+    knobs.job_length_max = 12;
+    host.stall_pct = 0;
+    sw.global_enable(1);
+    for (int unsigned offset = 24; offset < 48; offset++) begin
+      int unsigned records_before;
+      int unsigned hits_before = vif.halt_clear_hits;
+      slot_addr = sw.cq_base + 16 * longint'(sb.cq_prod);
+      wdma.error_at[slot_addr] = 1;
+      records_before = sb.records.size();
+      sw.submit(0, 2);
+      sw.expected[0].pop_front();
+      sw.expected[0].pop_front();
+      `EV_WAIT("second record", 4 * knobs.job_limit(), sb.records.size() == records_before + 2)
+      repeat (offset) @(negedge vif.clk_i);
+      host.write_ok(RegStatus, 1 << StatusHaltedBit);
+      host.wait_cycles(80);
+      host.read_ok(RegStatus, value);
+      if (vif.halt_clear_hits != hits_before) begin
+        bit [31:0] error;
+        host.read_ok(RegError, error);
+        $display("halt_clear: offset %0d, STATUS 0x%0h, ERROR 0x%0h", offset, value, error);
+        if (!value[StatusHaltedBit] ||
+            error[ErrorCauseShift+:ErrorCauseWidth] != ErrorCauseRecordWrite)
+          ev_tb_log::error("halt_clear", $sformatf(
+                           "STATUS 0x%0h, ERROR 0x%0h after a record error", value, error));
+      end
+      wdma.error_at.delete();
+      host.write_ok(RegStatus, 1 << StatusHaltedBit);
+      sw.drain();
+    end
+    if (vif.halt_clear_hits == 0) ev_tb_log::error("halt_clear", "no clear met a halt");
+    knobs.cpl_latency_min = 1;
+    knobs.cpl_latency_max = 16;
+    knobs.cpl_ready_pct = 70;
+    knobs.job_length_min = 4;
+    knobs.job_length_max = 60;
+    host.stall_pct = 30;
+  endtask
+
   // Everything at once, with random aborts and enables
 
   task automatic test_random();
@@ -938,6 +989,7 @@ class ev_csr_tests;
       "reset": test_reset();
       "random": test_random();
       "tail_rewind": test_tail_rewind();
+      "halt_clear": test_halt_clear();
       default: ev_tb_log::error("tb", $sformatf("unknown test %s", name));
     endcase
   endtask

@@ -38,6 +38,7 @@ interface ev_csr_unit_if (
 
   longint unsigned cycle = 0;
   int unsigned abort_grant_hits = 0;
+  int unsigned halt_clear_hits = 0;
 
   always @(posedge clk_i) cycle++;
 endinterface

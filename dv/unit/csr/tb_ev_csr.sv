@@ -52,6 +52,13 @@ module tb_ev_csr;
       .irq_o            (unit_if.irq)
   );
 
+  // A global halt in the cycle that software clears the one before it
+  always @(posedge clk) begin
+    if (unit_if.rst_ni && dut.write_status && dut.write_data[ev_csr_regs_pkg::StatusHaltedBit] &&
+        dut.halt && dut.halted_q)
+      unit_if.halt_clear_hits++;
+  end
+
   // Aborts written in the cycle of their queue's fetch grant
   for (genvar queue = 0; queue < ev_pkg::NumQueues; queue++) begin : g_abort_grant
     always @(posedge clk) begin
