@@ -11,6 +11,9 @@ CSR_TIMEOUT = 600
 CSR_TESTS = regs rings cq_full overlap wrr abort abort_grant fetch_error write_errors coalescing hold reset random \
 	tail_rewind halt_clear
 CSR_TEST_RUNS = $(addprefix csr-test-,$(CSR_TESTS))
+# tail_rewind trips an assertion. It runs on past it to its own end, because a stopped
+# run leaves an empty coverage file, which fails make coverage.
+CSR_RUN_FLAGS_tail_rewind = +verilator+error+limit+100
 
 .PHONY: csr-test csr-regs-check csr-lint csr-elab $(CSR_TEST_RUNS)
 TEST_TARGETS += csr-test csr-regs-check
@@ -31,7 +34,8 @@ $(CSR_TB_BIN): $(CSR_FILELIST) $(CSR_RTL) $(CSR_PKG) $(CSR_TB_SRC)
 # failure without failing the target, and fails it if it passes.
 $(CSR_TEST_RUNS): csr-test-%: $(CSR_TB_BIN) dv/tb/known_failures.txt
 	@log=$(CSR_DIR)/$*.log; \
-	timeout $(CSR_TIMEOUT) $(CSR_TB_BIN) $(SIM_RUN_FLAGS) +TEST=$* > $$log 2>&1; status=$$?; \
+	timeout $(CSR_TIMEOUT) $(CSR_TB_BIN) $(SIM_RUN_FLAGS) $(CSR_RUN_FLAGS_$*) +TEST=$* > $$log 2>&1; \
+	status=$$?; \
 	grep -E '^(PASS|FAIL|ERROR)|Assertion|%Error' $$log | head -20; \
 	known=$$(grep -E '^csr-test-$*( |$$)' dv/tb/known_failures.txt); \
 	if [ $$status -eq 0 ] && grep -q '^PASS ev_csr $*:' $$log; then \
