@@ -136,9 +136,10 @@ Failing tests
        slot is prefetched does not stop its dispatch. The head then steps one past the
        tail, the ring reads as holding 2^LG_ENTRIES - 1 descriptors, and the engine
        fetches and runs the old slots after it. The test (8-slot ring, two
-       descriptors, tail written back to 1 while slot 1 is prefetched) stops on
-       ``not_past_tail_a`` in ev_csr_queue, and run past it, it sees four jobs and the
-       head at 4 after 1,000 cycles, against one job and the head at 1. The host
+       descriptors, tail written back to 1 while slot 1 is prefetched) trips
+       ``not_past_tail_a`` in ev_csr_queue. Its target runs on past the assertion and
+       sees four jobs and the head at 4 after 1,000 cycles, against one job and the head
+       at 1. The host
        interface does not list the ring state among the candidate conditions, so
        either it or ev_csr must change. The ring proofs do not see this, because
        their host only moves the tail forward.
