@@ -656,6 +656,7 @@ class ev_csr_tests;
     host.write_ok(ev_csr_sw::qreg(0, QRegCoal), 10);
     sw.submit(0, 4);
     sw.drain();
+    host.wait_cycles(knobs.cpl_latency_max + 4);
     host.write_ok(ev_csr_sw::qreg(0, QRegCoal), 2);
     host.wait_cycles(4);
     if (!vif.irq[0]) ev_tb_log::error("coal", "lowered count did not raise");
