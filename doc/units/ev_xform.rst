@@ -420,11 +420,12 @@ masked pass runs.
 An ``XfScale`` pass asks for the factors of its eight slot rows on the scale port
 (``scale_req_valid_o``, ``scale_req_row_o``) and takes them from ``scale_factor_i``
 exactly ``ScaleLatency`` cycles later. The rows are scratchpad rows
-(``row_base + i``). The port is meant for ev_loc, which will supply locator and
-Forney factors. Until ev_loc exists, ``scale_factor_i`` is tied to zero at the top
-level. The testbench drives it. A scale pass uses the access shape of its
-``num_layers`` and ``first_layer``, and three layers at 0 is the natural choice when
-``lg_size`` >= 3.
+(``row_base + i``). ev_top connects the port to ev_loc's scale table, which holds
+the locator's values on the beta* coset after LocBuild and g_j after LocDelta. The
+Forney factors do not use this port, because ev_fix applies them on the scratchpad
+request path. The unit testbench drives the port itself. A scale pass uses the
+access shape of its ``num_layers`` and ``first_layer``, and three layers at 0 is the
+natural choice when ``lg_size`` >= 3.
 
 DELTA uses an accumulating scale pass (``scale_accum``). Each symbol x at (row,
 column) becomes x + factor(row) d(column), where d is row 0 of the buffer port (the
@@ -451,8 +452,9 @@ ev_xform waits until every write has left (and, for a write-stream pass, every b
 has been accepted), then the larger of ``SpadWriteLatency`` and ``BufWriteLatency``
 more cycles, and then pulses ``pass_done_valid_o`` for one cycle. A write presented
 to a port in cycle t is seen by any read presented to the memory behind it in cycle
-t + its write latency or later (1 for ev_spad and the parity buffer, 4 through
-ev_fix), so whatever ev_seq issues after ``pass_done_valid_o`` sees the whole pass.
+t + its write latency or later (1 for ev_spad and the parity buffer, 5 for the
+scratchpad through ev_fix and 2 for a store behind ev_seq's request register), so
+whatever ev_seq issues after ``pass_done_valid_o`` sees the whole pass.
 Passes never overlap, which costs about 20 cycles per pass, a fraction of a
 percent of a pass over a tile. ``busy_o`` is high from the accepted pass to its
 ``pass_done_valid_o``.
@@ -552,18 +554,20 @@ Parameters
      - Build configuration (m, LANES, lg_n_max, sizes).
    * - ``SpadReadLatency``
      - 3
-     - Cycles from a scratchpad read to its data (6 with ev_fix on the path).
+     - Cycles from a scratchpad read to its data (7 with ev_fix on the path, as
+       ev_top builds it).
    * - ``SpadWriteLatency``
      - 1
      - Cycles from the last scratchpad write to the earliest
-       ``pass_done_valid_o`` (4 with ev_fix on the path).
+       ``pass_done_valid_o`` (5 with ev_fix on the path).
    * - ``BufReadLatency``
      - 3
-     - Cycles from a buffer-port read to its data.
+     - Cycles from a buffer-port read to its data (5 in ev_top, with ev_seq's
+       request and answer registers).
    * - ``BufWriteLatency``
      - 1
      - Cycles from the last buffer-port write to the earliest
-       ``pass_done_valid_o``.
+       ``pass_done_valid_o`` (2 in ev_top).
    * - ``TwidLatency``
      - 2
      - Cycles from a twiddle request to its factors.
@@ -820,7 +824,7 @@ reach LANES butterflies per cycle in steady state, and the one-layer passes LANE
 one with ev_fix at 8 lanes and latencies 1, 1, 1 has not been run with it.
 
 At the top level, with ev_top's ``XformRunBeats`` = 32, ``make tb-test-encode_perf``
-gives 4.914 data symbols per cycle on (1024, 960) (4.552 with single beats), and
+gives 4.911 data symbols per cycle on (1024, 960) (4.552 with single beats), and
 ``make tb-test-host_write_out`` gives 0.518 write-out beats per cycle while write-out
 runs (0.198 before) with a mean burst of 19.87 beats (1.00 before). Its rows are 32
 beats, and the bursts of rows that cross a 4 KiB page are split there.
