@@ -125,10 +125,11 @@ The result (``fix_result_t``) is live:
      - The lowest failing column at or above ``col_from``, or all ones when
        there is none.
 
-All ones is never a real column here, because a check pass covers at least one
-parity-buffer row, so its columns are below ``pbuf_symbols``, which is at most half
-of ``half_symbols``. ``clear_i`` resets the result and drops the writes in the check
-pipeline, and a write seen in the same cycle as ``clear_i`` counts for the new check.
+All ones is never a real column here. A check pass runs on a decode tile of N rows,
+so its columns lie below ``half_symbols`` / N, which is at most half of
+``half_symbols`` because N is at least 2, and all ones is ``half_symbols`` - 1.
+``clear_i`` resets the result and drops the writes in the check pipeline, and a
+write seen in the same cycle as ``clear_i`` counts for the new check.
 ev_seq pulses it before the check pass. After that pass's ``pass_done``, ev_seq
 waits until ``busy_o`` is low and then reads ``result_o``, which is final from the
 first cycle with ``busy_o`` low. ev_seq sets ``col_count`` to the tile width, so the
