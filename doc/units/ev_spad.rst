@@ -149,15 +149,18 @@ symbols and issues one step per cycle, so a beat takes this many cycles:
 
 The steps of one beat are issued back to back, and the beat's ready is high in the
 cycle of its last step, so a one-step beat can be taken in the cycle it is offered.
+With one step per beat (16 and 32 lanes at m = 16, 32 lanes at m = 8) both readys
+are formed in that cycle from both valids, because the arbiter decides between the
+two ports there, so each DMA port's ready also depends on the other port's valid.
 When a beat has more than one step, its last step never comes in the cycle the beat
 is first seen, so both readys are formed from the beat registers alone and no valid
-reaches a ready within a cycle. The layout build (4 lanes, four steps) relies on this
-at its part cut. When a write beat and a read beat are both waiting, the port that
-was not served last goes first. A write step writes only the symbols whose
+reaches a ready within a cycle. The layout build (4 lanes, four steps) relies on
+this at its part cut. When a write beat and a read beat are both waiting, the port
+that was not served last goes first. A write step writes only the symbols whose
 ``sym_en`` bit is set. Steps (or parts of them) that fall at or beyond column
-2^lg_cols touch no bank, which covers a tile narrower than a beat (the layout
-build has 16-column tiles and 32-symbol beats). The symbols of a read beat past the
-tile edge are undefined.
+2^lg_cols touch no bank, which covers a tile narrower than a beat (the layout build
+has 16-column tiles and 32-symbol beats). The symbols of a read beat past the tile
+edge are undefined.
 
 A read beat reserves a place in the five-entry response FIFO when its first step is
 issued, and the place is returned when the response leaves on ``dma_rd_rsp_*``. With
