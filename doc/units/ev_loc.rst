@@ -218,13 +218,15 @@ The coefficients of t_i arrive on the coefficient port, index 0 first, and are
 written eight at a time into column 0 of a narrow tile, which is zero up to N. One
 FFT_N at 0 gives t_i at every position. A first sweep reads the tile eight rows at a
 time and counts the zeros, the zeros at padding rows (n to N - 1) and the zeros at
-rows outside B. The command fails when the zero count differs from ``degree``, a zero
-is a padding row, no zero lies outside B, or ``|B|`` plus the new zeros exceeds T (``|B|`` is
-``bad_count_i`` at the command). Otherwise a second sweep reads the tile again and
-marks the new roots in row order, one per handshake. ``roots`` and ``new_roots``
-report the counts in either case. LocRoots uses lg T only for the bound on ``|B|`` plus the new
-zeros, so it also takes lg T = lg N, which VERIFY sends to lift that bound (LocBuild
-and LocDelta need lg T < lg N).
+rows outside B. The command fails when the zero count differs from ``degree``, a
+zero is a padding row, no zero lies outside B, or ``|B|`` plus the new zeros exceeds
+T (``|B|`` is ``bad_count_i`` at the command). Otherwise a second sweep reads the
+tile again and marks the new roots in row order, one per handshake. ``roots`` and
+``new_roots`` report the counts in either case. LocRoots uses lg T only for the
+bound on ``|B|`` plus the new zeros, so it also takes lg T = lg N, which lifts that
+bound (LocBuild and LocDelta need lg T < lg N). ev_seq never sends lg T = lg N.
+VERIFY sends the job's own lg T, so a LocRoots that would take the suspects past T
+fails and marks nothing, as the host interface requires.
 
 LocDelta
 --------
