@@ -95,9 +95,9 @@ Job flow
        that carries the index 0xFFFE counts as the same error, because ev_rdma
        may find the failing pointer beat only after the LoadPointers done.
    * - ``COUNT``
-     - Three cycles for ev_rdma's bad-set count to settle. A RECOVER or REPAIR job
-       with more than T erased shards then drains and ends as INVALID, with only
-       the pointer list read.
+     - Four cycles, so that ev_rdma's bad-set count has settled when the last of
+       them reads it. A RECOVER or REPAIR job with more than T erased shards then
+       drains and ends as INVALID, with only the pointer list read.
    * - ``RUN``
      - The runner of the job type works until every tile is written and every
        write command has its done.
@@ -671,12 +671,13 @@ ends the job in 398,094 cycles, 4.94 symbols per cycle.
 The proviso matters. With one write burst per row beat, 32 writes in flight and 300
 to 400 cycles until each B response, ev_wdma takes 0.08 to 0.11 beats per cycle,
 against the third of a beat per cycle that the write-out pass produces. The 2,048
-beats of a tile's parity then hold the array for about 20,000 cycles instead of 6,144.
-The second ``perf`` run models that drain and ends the job in 430,614 cycles, 4.57
-symbols per cycle. ev_top therefore has ev_xform send the beats of one row in runs of
-``XformRunBeats`` (32) and ev_wdma write each run as one burst. ``tb-test-encode_perf``
-measures 4.914 data symbols per cycle with the runs (800,237 cycles for two stripes),
-against 4.552 with one beat per burst, and the target of 4.0.
+beats of a tile's parity then hold the array for about 20,000 cycles instead of
+6,144. The second ``perf`` run models that drain and ends the job in 430,614 cycles,
+4.57 symbols per cycle. ev_top therefore has ev_xform send the beats of one row in
+runs of ``XformRunBeats`` (32) and ev_wdma write each run as one burst. With the
+runs ``tb-test-encode_perf`` measures 4.911 data symbols per cycle on the current
+tree, against the target of 4.0. It gave 4.552 when every beat was a burst of its
+own.
 
 RECOVER timing
 ~~~~~~~~~~~~~~
@@ -685,14 +686,14 @@ For RECOVER (4096, 2048) with chunk 0 erased and 4 KiB shards, a tile is 4,096 r
 by 32 columns and a stripe has 64 tiles. Each tile runs 17 passes: four for the
 inverse transform of chunk 1, four at beta*, one scale pass, four for Omega and four
 for the correction of chunk 0. A 2,048-point transform is three three-layer passes
-of 6,144 cycles and one two-layer pass of 4,096 cycles at 16 lanes, 22,528 cycles, so
-the four transforms of a tile take 90,112 cycles, the same as the model's bound per
-tile (5,788,288 / 64 is about 90,400 with the locator). The scale pass, the pass
+of 6,144 cycles and one two-layer pass of 4,096 cycles at 16 lanes, 22,528 cycles,
+so the four transforms of a tile take 90,112 cycles, the same as the model's bound
+per tile (5,788,288 / 64 is about 90,400 with the locator). The scale pass, the pass
 drains, the check wait and the walk add a few thousand cycles, and the loads (2,048
 rows of 64 bytes) and the write-out of the previous tile run under the transforms.
 Counted this way a stripe takes about 6.1 million cycles. ``tb-test-recover_perf``
-measures 6,136,889 cycles, 1.060 times the bound of 5,788,288, against the target of
-1.3, in the testbench's far-memory setting.
+measures 6,127,725 cycles on the current tree, 1.059 times the bound of 5,788,288,
+against the target of 1.3, in the testbench's far-memory setting.
 
 Storage
 -------
