@@ -400,21 +400,21 @@ solver on the same input, without the 1,024-point root search that the Cost tabl
      - Ratio
    * - 1
      - 1
-     - 2,060
+     - 2,078
      - 1,440
-     - 1.43
+     - 1.44
    * - 16
      - 16
-     - 26,115
+     - 26,403
      - 23,040
-     - 1.13
+     - 1.15
    * - 128
      - 128
-     - 211,965
+     - 214,269
      - 184,320
-     - 1.15
+     - 1.16
 
-A 512-point step takes about 1,650 cycles. The two window transforms take 1,242 of
+A 512-point step takes about 1,670 cycles. The two window transforms take 1,260 of
 them (ev_xform busy, measured by the same test), and the own sweeps, the read of
 b_(d-1) and the leading terms the rest. The solve also pays about 400 cycles once for
 the clear and the load of r_0. With a transform of mu in every step, as the Newton
