@@ -423,7 +423,7 @@ each transform of mu costs as much as a transform of the whole window (a pass mo
 a block of LANES/4 columns, used or not).
 
 At 4 lanes (``make kes-unit-m16_l4``, test ``perf``) the same three solves take
-5,907, 84,697 and 679,235 cycles, against 5,760, 92,160 and 737,280 for the model's
+5,925, 84,985 and 681,539 cycles, against 5,760, 92,160 and 737,280 for the model's
 butterflies at four per cycle. A column block is one column there, so a window
 transform costs what four single transforms cost, and the usual step's eight single
 transforms take fewer cycles than the model's ten.
