@@ -400,21 +400,21 @@ solver on the same input, without the 1,024-point root search that the Cost tabl
      - Ratio
    * - 1
      - 1
-     - 2,060
+     - 2,078
      - 1,440
-     - 1.43
+     - 1.44
    * - 16
      - 16
-     - 26,115
+     - 26,403
      - 23,040
-     - 1.13
+     - 1.15
    * - 128
      - 128
-     - 211,965
+     - 214,269
      - 184,320
-     - 1.15
+     - 1.16
 
-A 512-point step takes about 1,650 cycles. The two window transforms take 1,242 of
+A 512-point step takes about 1,670 cycles. The two window transforms take 1,260 of
 them (ev_xform busy, measured by the same test), and the own sweeps, the read of
 b_(d-1) and the leading terms the rest. The solve also pays about 400 cycles once for
 the clear and the load of r_0. With a transform of mu in every step, as the Newton
@@ -423,7 +423,7 @@ each transform of mu costs as much as a transform of the whole window (a pass mo
 a block of LANES/4 columns, used or not).
 
 At 4 lanes (``make kes-unit-m16_l4``, test ``perf``) the same three solves take
-5,907, 84,697 and 679,235 cycles, against 5,760, 92,160 and 737,280 for the model's
+5,925, 84,985 and 681,539 cycles, against 5,760, 92,160 and 737,280 for the model's
 butterflies at four per cycle. A column block is one column there, so a window
 transform costs what four single transforms cost, and the usual step's eight single
 transforms take fewer cycles than the model's ten.
