@@ -2,7 +2,8 @@
 
 RDMA_RTL = $(filter-out +%,$(shell cat rtl/rdma/ev_rdma.f))
 RDMA_TB_SRC = dv/unit/rdma/ev_dma_tb_pkg.sv dv/tb/ev_tb_ctrl_if.sv dv/tb/ev_axi_if.sv \
-	dv/unit/rdma/ev_rdma_unit_if.sv dv/unit/rdma/ev_rdma_tb_env_pkg.sv dv/unit/rdma/tb_ev_rdma.sv
+	dv/unit/rdma/ev_rdma_unit_if.sv dv/unit/rdma/ev_rdma_tb_env_pkg.sv \
+	dv/unit/rdma/ev_rdma_ctx_check.sv dv/unit/rdma/tb_ev_rdma.sv
 RDMA_DEPS = rtl/rdma/ev_rdma.f $(RDMA_RTL) $(RDMA_TB_SRC) $(wildcard dv/unit/rdma/*.svh) \
 	dv/tb/ev_axi_mem.svh dv/tb/ev_tb_log.svh rtl/pkg/ev_typedef.svh
 RDMA_BUILDS = m16 m8 layout

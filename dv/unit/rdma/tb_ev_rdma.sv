@@ -66,6 +66,24 @@ module tb_ev_rdma;
       .idle_o           (unit_if.idle)
   );
 
+  // Context of each looked-up beat against the AR that carried its ID
+  bind ev_rdma ev_rdma_ctx_check #(
+      .NumIds (Cfg.max_reads),
+      .IdWidth(IdWidth),
+      .ctx_t  (ctx_t)
+  ) u_ctx_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (u_issue.load),
+      .load_ctx_i  (u_issue.load_ctx),
+      .ar_valid_i  (ar_valid),
+      .ar_ready_i  (m_axi_rsp_i.ar_ready),
+      .ar_id_i     (ar.id),
+      .look_valid_i(u_ret.look_valid_q),
+      .look_id_i   (u_ret.look_q.id),
+      .look_ctx_i  (u_ret.ctx)
+  );
+
   // Write channels must stay quiet
   always @(posedge clk) begin
     if (unit_if.rst_ni && (axi_req.aw_valid || axi_req.w_valid)) begin
@@ -77,6 +95,7 @@ module tb_ev_rdma;
     ev_rdma_env env;
     ev_rdma_tests tests;
     string test_name;
+    string summary;
     int unsigned seed;
     int unsigned timeout_cycles;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "aligned";
@@ -104,10 +123,16 @@ module tb_ev_rdma;
       end
     join_any
 
-    $display("tb_ev_rdma %s (%s): %0d loads checked, %0d descriptors, %0d lookups, %0d errors",
-             test_name, Cfg.sym_width == 8 ? "m8" : "m16", env.loads_checked, env.desc_checked,
-             env.lookups_checked, ev_tb_log::errors + env.mem.protocol_errors);
-    if (ev_tb_log::errors == 0 && env.loads_checked != 0)
+    summary = $sformatf(
+        "%0d loads checked, %0d descriptors, %0d lookups, %0d context checks",
+        env.loads_checked,
+        env.desc_checked,
+        env.lookups_checked,
+        dut.u_ctx_check.checked
+    );
+    $display("tb_ev_rdma %s (%s): %s, %0d errors", test_name, Cfg.sym_width == 8 ? "m8" : "m16",
+             summary, ev_tb_log::errors + env.mem.protocol_errors);
+    if (ev_tb_log::errors == 0 && env.loads_checked != 0 && dut.u_ctx_check.checked != 0)
       $display("tb_ev_rdma %s: PASS", test_name);
     else $display("tb_ev_rdma %s: FAIL", test_name);
     $finish;
