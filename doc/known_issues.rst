@@ -405,10 +405,25 @@ Weaknesses found by review
        first pass ends. With the clock running through reset they are loaded before
        reset ends.
    * - Assertions that have not been seen to fire
-     - ev_rdma's ``a_ctx_for_lookup`` checks only that the lookup register's context
-       was read for the beat's ID, not the context itself, which ev_rdma_ret cannot
-       see. ``a_free_busy_id``, which now covers every entry of the AR queue, has not
-       been seen to fire on a planted fault. ``dv/mutants/run.sh`` counts a run as a kill
+     - ev_rdma's ``a_ctx_for_lookup`` has not been seen to fire, and it checks only
+       that the lookup register's context was read for the beat's ID, not the context
+       itself. The beat carries no field of the context, and ev_rdma_ret does not see
+       the allocation, so a check of the context there would need a copy of the ID
+       context table in the RTL. The ev_rdma unit testbench binds
+       ``ev_rdma_ctx_check`` into ev_rdma instead. It pairs each context that enters
+       the AR queue with the ID of its AR when the bus takes it, and in every cycle
+       that a beat is in the lookup register compares the context the lookup uses with
+       that of the beat's ID. On a scratch copy whose holding register took the context
+       a cycle early it fired first in ten of the eleven ``rdma-unit-m16`` tests, and
+       in ``aligned`` and ``random``, run on with the error limit raised,
+       ``a_ctx_for_lookup`` never fired. The top-level tests do not bind the check, so
+       there only the data checks see a wrong context. ``a_free_busy_id`` is the first
+       check to fire on mutant row 77 (a last beat frees the ID at the head of the R
+       FIFO) in ``rdma-unit-m16-pages``, where the freed ID is busy and its AR still
+       queued. In the other ten tests another check fires first: ev_rdma's check that
+       every R beat has a busy ID, the context check, or ev_id_ctx's own check, which
+       also fails on a free of an idle ID and is evaluated first in the same cycle.
+       ``dv/mutants/run.sh`` counts a run as a kill
        when it exits non-zero and its log holds fail, assertion, watchdog or mismatch,
        so a unit target whose summary reports a failed run after a crash counts too.
        The logs of rows 18 and 70 show only such a summary.
