@@ -751,8 +751,12 @@ so the test records the lines committed before the reset. Each output byte must 
 hold the model's value when its line was committed and its old value otherwise,
 which makes every tile written before the reset hold the model's data. A sample that waits for tile 0 fails when
 tile 0 is not complete at the reset. The tile widths are those of the specification
-(ev_seq, Validation), with the parity buffer of the default build, because the
-build does not report its size.
+(ev_seq, Validation), worked out from the configuration that tb_top passes to ev_top,
+so they follow the parity buffer and the halves of whichever build runs the test.
+Where a tile row is narrower than a line, a line of tile 0 counts as written only
+when the tile's own bytes in it are committed. The (192, 128) stripes of the
+stop-state tests need a largest N of 256 or more, and on a smaller build every
+stop-state test fails and names its stripe as INVALID.
 
 Note that a DELTA aborted in ``RunIdle`` completed ABORTED with DATA_WRITTEN set, and
 one of its 864 output lines, under a write burst that had been accepted, kept its old

@@ -12,6 +12,7 @@ class ev_job_model;
   int unsigned lanes = 16;
   int unsigned max_lg_n = 12;
   int unsigned half_symbols = 131072;
+  int unsigned pbuf_symbols = 65536;
 
   // Opcodes that the build runs, bit i for opcode i, as JOBS reports them
   bit [31:0] jobs_built = JobsFullBuild;
@@ -37,6 +38,7 @@ class ev_job_model;
     lanes = cfg.lanes;
     max_lg_n = cfg.lg_n_max;
     half_symbols = cfg.half_symbols;
+    pbuf_symbols = cfg.pbuf_symbols;
     gf = new(int'(sym_bits));
     fft = new(gf);
     codes.delete();

@@ -210,13 +210,14 @@ virtual class ev_stop_states_test extends ev_decode_test;
 
   // Stripes
 
-  // Templates, (192, 128) throughout. ENCODE and DELTA shards of 2,112 bytes
-  // make a tile of 1,024 columns and one of 32. Decode shards of 1,088 bytes
-  // make decode tiles of 512 columns and 32. RECOVER has 40 shards erased.
-  // REPAIR has 10 erased, one bad shard in tile 0 and two in one column of
-  // tile 1, so that each tile solves once. VERIFY has shard 30 bad in tile 0
-  // and shards 5 and 90 bad in two columns of tile 1, so that the second solve
-  // of tile 1 runs with f = 1.
+  // Templates, (192, 128) throughout. RECOVER has 40 shards erased. REPAIR
+  // has 10 erased, one bad symbol in column 100 and two in column 520. VERIFY
+  // has shard 30 bad in column 10 and shards 5 and 90 in columns 520 and 525.
+  // In the default build ENCODE and DELTA shards of 2,112 bytes make a tile of
+  // 1,024 columns and one of 32, and decode shards of 1,088 bytes make tiles
+  // of 512 columns and 32. Each REPAIR tile then solves once, and the second
+  // solve of VERIFY's tile 1 runs with f = 1. A build with a smaller parity
+  // buffer or smaller halves cuts the shards into more tiles.
   function ev_job make_template();
     ev_job job;
     int unsigned chosen[$];
@@ -278,6 +279,21 @@ virtual class ev_stop_states_test extends ev_decode_test;
       end
     endcase
     return job;
+  endfunction
+
+  // A template that the build takes as INVALID has no states to aim at. The
+  // (192, 128) stripes need a largest N of 256 at least.
+  function bit fits_build(ev_job job);
+    string reason = model.invalid_reason(job);
+    if (reason == "") return 1;
+    ev_tb_log::error(name, $sformatf(
+                     "%s (%0d, %0d) is INVALID on this build (%s), so it cannot be stopped in",
+                     job.name,
+                     job.n,
+                     job.k(),
+                     reason
+                     ));
+    return 0;
   endfunction
 
   function void take_image(ev_job job);
@@ -822,6 +838,7 @@ virtual class ev_stop_states_test extends ev_decode_test;
     end
     if (!probes_here()) return;
     take_image(make_template());
+    if (!fits_build(template)) return;
 
     // The dry run: a whole copy, whose trace the aborts aim at
     run_copy("dry", 0, 0, -1, dry);
@@ -980,6 +997,9 @@ class ev_test_stop_states_reset extends ev_stop_states_test;
     DuringFirstTile
   } reset_point_e;
 
+  // A tile row pitch is at most 2^15 columns
+  localparam int unsigned MaxTileColumns = 1 << 15;
+
   ev_commit_watch commits;
 
   function new(ev_env env);
@@ -989,19 +1009,21 @@ class ev_test_stop_states_reset extends ev_stop_states_test;
     mem.listeners.push_back(commits);
   endfunction
 
-  // Tile width in symbols of each job type. The build does not report its
-  // parity buffer, so the default one is taken.
+  // Tile width in symbols of each job type, from the parity buffer and the
+  // halves of the build under test
   function int unsigned tile_columns(ev_job job);
     int unsigned lg_n = ev_job_model::lg_ceil(job.n);
-    int unsigned encode_width = ev_pkg::EvCfgDefault.pbuf_symbols >> job.lg_t;
+    int unsigned encode_width = model.pbuf_symbols >> job.lg_t;
     int unsigned lg_delta = (job.lg_t + 1 > 2) ? job.lg_t + 1 : 2;
+    int unsigned width;
     case (job.opcode)
-      ev_pkg::OpEncode: return encode_width;
+      ev_pkg::OpEncode: width = encode_width;
       ev_pkg::OpDelta:
-      return (encode_width < (model.half_symbols >> lg_delta)) ? encode_width :
+      width = (encode_width < (model.half_symbols >> lg_delta)) ? encode_width :
           (model.half_symbols >> lg_delta);
-      default: return model.half_symbols >> lg_n;
+      default: width = model.half_symbols >> lg_n;
     endcase
+    return (width > MaxTileColumns) ? MaxTileColumns : width;
   endfunction
 
   // Shards that every tile writes: the parity of ENCODE and DELTA, the
@@ -1013,7 +1035,9 @@ class ev_test_stop_states_reset extends ev_stop_states_test;
     return job.erased[index];
   endfunction
 
-  // Lines of those shards in tile t, and how many of them are committed
+  // Lines of those shards in tile t, and how many of them are committed.
+  // A tile row narrower than a line shares its lines with the next tile, so a
+  // line counts only when the tile's own lanes of it are committed.
   function void tile_lines(ev_job job, int unsigned tile, output int unsigned lines,
                            output int unsigned committed);
     longint unsigned tile_bytes = longint'(tile_columns(job)) * model.symbol_bytes();
@@ -1021,16 +1045,18 @@ class ev_test_stop_states_reset extends ev_stop_states_test;
     longint unsigned last_byte = first_byte + tile_bytes - 1;
     lines = 0;
     committed = 0;
+    if (first_byte >= job.shard_bytes) return;
     if (last_byte >= job.shard_bytes) last_byte = job.shard_bytes - 1;
     foreach (job.shard_addr[i]) begin
+      longint unsigned first_addr = job.shard_addr[i] + first_byte;
+      longint unsigned last_addr = job.shard_addr[i] + last_byte;
       if (!tile_shard(job, i)) continue;
-      for (
-          longint unsigned line = (job.shard_addr[i] + first_byte) >> 6;
-          line <= (job.shard_addr[i] + last_byte) >> 6;
-          line++
-      ) begin
+      for (longint unsigned line = first_addr >> 6; line <= last_addr >> 6; line++) begin
+        ev_strb_t wanted = '1;
+        if (line == first_addr >> 6) wanted &= wanted << (first_addr % 64);
+        if (line == last_addr >> 6) wanted &= ev_strb_t'('1) >> (63 - last_addr % 64);
         lines++;
-        committed += commits.lanes.exists(line);
+        committed += commits.lanes.exists(line) && (commits.lanes[line] & wanted) == wanted;
       end
     end
   endfunction
@@ -1181,6 +1207,7 @@ class ev_test_stop_states_reset extends ev_stop_states_test;
     string state_label;
     opcode = op;
     take_image(make_template());
+    if (!fits_build(template)) return;
     case (point)
       AfterFirstTile: begin
         when   = " after tile 0 is written";
@@ -1285,10 +1312,11 @@ class ev_test_stop_states_reset extends ev_stop_states_test;
   virtual task body();
     start_host();
     if (!probes_here()) return;
-    if (model.half_symbols != ev_pkg::EvCfgDefault.half_symbols) begin
-      ev_tb_log::error(name, "the tile widths of the reset samples are those of the default build");
-      return;
-    end
+    ev_tb_log::info(name, $sformatf(
+                    "tiles from a parity buffer of %0d symbols and halves of %0d",
+                    model.pbuf_symbols,
+                    model.half_symbols
+                    ));
 
     // Before the job's first write
     reset_in(ev_pkg::OpEncode, 2);
