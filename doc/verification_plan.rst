@@ -758,6 +758,18 @@ when the tile's own bytes in it are committed. The (192, 128) stripes of the
 stop-state tests need a largest N of 256 or more, and on a smaller build every
 stop-state test fails and names its stripe as INVALID.
 
+The sweep does not run the stop-state tests. They were run once on the sweep point
+``m16-l8-g8``, whose parity buffer holds 2,048 symbols and whose halves hold 4,096,
+built by ``make COV_BUILD_FLAGS= build/sweep/m16-l8-g8/tb_top`` and started with
+``+test=stop_states_reset`` and ``+test=stop_states_encode``. Both passed.
+``stop_states_reset`` reset in all 15 samples, with 33 tiles in the ENCODE and DELTA
+stripes and 34 in the decode stripes. There the two REPAIR samples that fall before the job's
+first write on the default build come after six tiles are in memory, because the
+first solve is in column 100.
+``stop_states_encode`` stopped in 9 of the 15 states, as on the default build. On
+``m16-l8-g6`` (largest N of 64), built and started the same way, both tests failed
+with their stripes named INVALID (lg N), as they should.
+
 Note that a DELTA aborted in ``RunIdle`` completed ABORTED with DATA_WRITTEN set, and
 one of its 864 output lines, under a write burst that had been accepted, kept its old
 bytes. The host interface chapter allows this (Outcomes of the data jobs, a DELTA
