@@ -751,8 +751,24 @@ so the test records the lines committed before the reset. Each output byte must 
 hold the model's value when its line was committed and its old value otherwise,
 which makes every tile written before the reset hold the model's data. A sample that waits for tile 0 fails when
 tile 0 is not complete at the reset. The tile widths are those of the specification
-(ev_seq, Validation), with the parity buffer of the default build, because the
-build does not report its size.
+(ev_seq, Validation), worked out from the configuration that tb_top passes to ev_top,
+so they follow the parity buffer and the halves of whichever build runs the test.
+Where a tile row is narrower than a line, a line of tile 0 counts as written only
+when the tile's own bytes in it are committed. The (192, 128) stripes of the
+stop-state tests need a largest N of 256 or more, and on a smaller build every
+stop-state test fails and names its stripe as INVALID.
+
+The sweep does not run the stop-state tests. They were run once on the sweep point
+``m16-l8-g8``, whose parity buffer holds 2,048 symbols and whose halves hold 4,096,
+built by ``make COV_BUILD_FLAGS= build/sweep/m16-l8-g8/tb_top`` and started with
+``+test=stop_states_reset`` and ``+test=stop_states_encode``. Both passed.
+``stop_states_reset`` reset in all 15 samples, with 33 tiles in the ENCODE and DELTA
+stripes and 34 in the decode stripes. There the two REPAIR samples that fall before the job's
+first write on the default build come after six tiles are in memory, because the
+first solve is in column 100.
+``stop_states_encode`` stopped in 9 of the 15 states, as on the default build. On
+``m16-l8-g6`` (largest N of 64), built and started the same way, both tests failed
+with their stripes named INVALID (lg N), as they should.
 
 Note that a DELTA aborted in ``RunIdle`` completed ABORTED with DATA_WRITTEN set, and
 one of its 864 output lines, under a write burst that had been accepted, kept its old
