@@ -87,6 +87,12 @@ class ev_job_model;
     return result;
   endfunction
 
+  // Decode tile width: N rows of one half, at most 2^15 columns (the row pitch limit)
+  function int unsigned decode_tile_width(ev_job job);
+    int unsigned width = half_symbols >> lg_ceil(job.n);
+    return (width > (1 << 15)) ? (1 << 15) : width;
+  endfunction
+
   // Field checks of the Validation section, in no particular order
   function string invalid_reason(ev_job job);
     int unsigned t;
@@ -260,7 +266,7 @@ class ev_job_model;
   protected function void predict_verify(ev_job job, ev_code code, const ref bit [63:0] addr[]);
     bit load[] = new[job.n];
     ev_stripe_t shards;
-    ev_repair repair = new(code, int'(half_symbols >> lg_ceil(job.n)));
+    ev_repair repair = new(code, int'(decode_tile_width(job)));
     ev_verify_result result;
     foreach (load[i]) load[i] = 1;
     load_stripe(job, code, addr, load, shards);
@@ -288,7 +294,7 @@ class ev_job_model;
     ev_stripe_t shards;
     int first_failed = -1;
     int columns = -1;
-    int unsigned tile_width = half_symbols >> lg_ceil(job.n);
+    int unsigned tile_width = decode_tile_width(job);
     foreach (load[i]) begin
       load[i] = !erased[i];
       erased_position[job.position_of(i)] = erased[i];
@@ -354,7 +360,7 @@ class ev_job_model;
     bit load[] = new[job.n];
     bit erased_position[] = new[job.n];
     ev_stripe_t shards;
-    int unsigned tile_width = half_symbols >> lg_ceil(job.n);
+    int unsigned tile_width = decode_tile_width(job);
     ev_repair repair = new(code, int'(tile_width));
     ev_repair_result result;
     bit failed;
