@@ -28,8 +28,10 @@ Features not built
        configuration it got through placement and clock tree synthesis, but its detailed
        router held 11.5 GB and still had 2,129 violations at 90 % of its first
        iteration after 86 minutes, and it was stopped to keep the machine from running
-       out of memory. The larger die at 20 % is the likely cause, so a fixed core size
-       near the 30 % one with more room between the macros is the next setting to try.
+       out of memory. These were its two attempts, and its best figure is that placed
+       and clock-tree-synthesized state with 2,129 router violations. The larger die at
+       20 % is the likely cause, so a fixed core size near the 30 % one with more room
+       between the macros is the setting to try when it is laid out again.
        ``xform`` ran beside it on ``062986b`` and was routed with no DRC violation, but
        failed timing by 4,250 ps (setup) and 4,916 ps (hold) at the slow corner,
        because clock tree synthesis skipped a clock net that the part passed on to the
