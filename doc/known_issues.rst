@@ -424,7 +424,9 @@ Weaknesses found by review
      - ev_rdma's ``a_ctx_for_lookup`` checks only that the lookup register's context
        was read for the beat's ID, not the context itself, which ev_rdma_ret cannot
        see. ``a_free_busy_id``, which now covers every entry of the AR queue, has not
-       been seen to fire on a planted fault. A mutant row is killed only by a line that
+       been seen to fire on a planted fault, and neither has ``a_count_no_wrap`` of
+       ev_rdma or ev_wdma, which now checks the count of every command slot instead of
+       the head slot's alone. A mutant row is killed only by a line that
        a testbench check, an assertion or a cycle watchdog printed, and a crash is a
        result of its own that fails ``make mutants``. Classified again with that rule,
        the logs of ``make ci`` on ``6856268`` keep every result (67 rows killed, row 69

@@ -415,11 +415,12 @@ Each module ends with its concurrent assertions. Together they check that:
 * the R FIFO, the plan FIFO and the pointer-table port never overflow, and only
   one user drives the table port in a cycle;
 * no scratchpad write is presented after the cycle of ``job_stop_i`` unless it was
-  already presented in that cycle;
-* a slot count stays in range, ``load_done`` never fires while ``idle_o`` is high,
-  and a job never starts with loads in progress or with a busy ID other than that
-  of a descriptor fetch, which belongs to no job and can return in the cycle of a
-  job start;
+  presented and not taken in that cycle, so the write queued behind one taken in the
+  stop cycle must be dropped;
+* the count of every command slot stays in range, ``load_done`` never fires while
+  ``idle_o`` is high, and a job never starts with loads in progress or with a busy ID
+  other than that of a descriptor fetch, which belongs to no job and can return in
+  the cycle of a job start;
 * a beat in the lookup register has its context in its first cycle there;
 * a row base address is even, a pointer-list address is 8-byte aligned and a
   descriptor address is 64-byte aligned;

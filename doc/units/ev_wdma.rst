@@ -446,8 +446,8 @@ Each module ends with its concurrent assertions. Together they check that:
 * a pointer response and scratchpad read data arrive only when a request waits
   for them;
 * no AW of a cancelled command is loaded after the cycle of the stop;
-* a slot count stays in range and ``write_done`` never fires while ``idle_o`` is
-  high.
+* the count of every command slot stays in range and ``write_done`` never fires
+  while ``idle_o`` is high.
 
 Two of these restate the logic that they check and cannot fire: at most
 ``max_writes`` IDs busy, and no ``write_done`` while ``idle_o`` is high (a done needs

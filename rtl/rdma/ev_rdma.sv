@@ -684,10 +684,12 @@ module ev_rdma #(
   // A slot counts its reads on their IDs, and the beats that its freed IDs left in the
   // realigner's skid and output registers and the write queue. A beat in the lookup
   // register still holds its ID, which is freed a cycle after the last beat leaves it.
-  a_count_no_wrap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[head] |-> count_q[head] <= CountWidth'(Cfg.max_reads + 8))
-  else $error("ev_rdma: slot count out of range");
+  for (genvar slot = 0; slot < CmdSlots; slot++) begin : g_count_check
+    a_count_no_wrap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        count_q[slot] <= CountWidth'(Cfg.max_reads + 8))
+    else $error("ev_rdma: count of slot %0d out of range", slot);
+  end
 
   // A descriptor fetch belongs to no job and can return in the cycle of a job start, so
   // the one ID it holds until its beat has passed the lookup stage is allowed
@@ -698,9 +700,11 @@ module ev_rdma #(
   ) <= 32'(desc_outstanding)) && !ptr_valid && !data_valid && !align_busy && !wrmux_busy)
   else $error("ev_rdma: job started with loads in progress");
 
+  // Only a write already offered and not taken in the stop cycle may stay. A write
+  // taken in that cycle leaves the queue, and the entry behind it must be dropped.
   a_no_write_after_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_stop_i |=> !spad_wr_valid_o || $past(
-      spad_wr_valid_o
+      spad_wr_valid_o && !spad_wr_ready_i
   ))
   else $error("ev_rdma: scratchpad write presented after a stop");
 

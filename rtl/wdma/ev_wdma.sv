@@ -623,8 +623,10 @@ module ev_wdma #(
   )) == '0)
   else $error("ev_wdma: burst of a cancelled command started");
 
-  a_count_no_wrap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[head] |-> count_q[head] <= CountWidth'(Cfg.max_writes))
-  else $error("ev_wdma: slot count out of range");
+  for (genvar slot = 0; slot < CmdSlots; slot++) begin : g_count_check
+    a_count_no_wrap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        count_q[slot] <= CountWidth'(Cfg.max_writes))
+    else $error("ev_wdma: count of slot %0d out of range", slot);
+  end
 endmodule
