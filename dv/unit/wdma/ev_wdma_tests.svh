@@ -21,6 +21,30 @@ class ev_wdma_tests;
     return $urandom_range(high, low);
   endfunction
 
+  // Most lines that the run of one row covers inside one 4 KiB page, which is the longest
+  // burst the row can make. Columns past the end of the shard are not written.
+  function int unsigned run_lines(ev_dma_job job, int unsigned position, int unsigned col_base,
+                                  int unsigned col_count);
+    longint unsigned shard = job.shard_addr(job.list_index(position));
+    int unsigned shard_cols = job.shard_bytes / SymBytes;
+    int unsigned end_col = col_base + col_count < shard_cols ? col_base + col_count : shard_cols;
+    longint unsigned first = shard + SymBytes * col_base;
+    longint unsigned last = shard + SymBytes * end_col - 1;
+    longint unsigned page_last;
+    longint unsigned run_last;
+    int unsigned lines;
+    int unsigned most = 0;
+    if (col_base >= shard_cols) return 0;
+    while (first <= last) begin
+      page_last = first | 64'hFFF;
+      run_last = last < page_last ? last : page_last;
+      lines = int'(run_last / ev_pkg::AxiBeatBytes - first / ev_pkg::AxiBeatBytes) + 1;
+      if (lines > most) most = lines;
+      first = page_last + 1;
+    end
+    return most;
+  endfunction
+
   // Parity write-out of every tile of a job, the order of beats shuffled
   task parity_tiles(ev_dma_job job, int unsigned lg_cols, bit wait_each);
     int unsigned width = 1 << lg_cols;
@@ -66,8 +90,10 @@ class ev_wdma_tests;
       ev_dma_job   job = env.make_job(64, 3, 2 * $urandom_range(700, 1), round % 2 == 0, 25);
       int unsigned lg_cols = random_lg_cols();
       int unsigned width = 1 << lg_cols;
+      int unsigned longest = 0;
       env.spad_ready_percent = round % 2 == 0 ? 40 : 100;
       env.start_job(job);
+      env.bytes_seen.aw_max_len = 0;
       if (env.vif.data_written) ev_tb_log::error(name, "data_written high at job start");
       env.send_write(env.rows_cmd(
                      ev_pkg::WriteRows,
@@ -113,9 +139,21 @@ class ev_wdma_tests;
           ev_pkg::WriteStatus, ev_pkg::WriteSrcXform, 0, 0, 0, job.n, 0, 0, 0, 0, next_tag()));
       env.wait_writes();
       env.wait_idle();
-      // A generated row is one burst per page
-      if (width > 2 * EvBeatSyms && env.bytes_seen.aw_max_len < 2) begin
-        ev_tb_log::error(name, $sformatf("rows of %0d columns never left as a long burst", width));
+
+      // A generated row is one burst per page, so a row with three lines in a page must
+      // leave as a long burst. A short shard has no such row.
+      for (int unsigned position = 0; position < job.n; position++) begin
+        int unsigned lines[3];
+        lines[0] = job.erased(job.list_index(position)) ? run_lines(job, position, 0, width) : 0;
+        lines[1] = position >= 8 && position < 24 ? run_lines(job, position, width, width) : 0;
+        lines[2] = position < job.t ? run_lines(job, position, 2 * width, width) : 0;
+        foreach (lines[i]) if (lines[i] > longest) longest = lines[i];
+      end
+      if (longest >= 3 && env.bytes_seen.aw_max_len < 2) begin
+        ev_tb_log::error(
+            name, $sformatf(
+            "rows of %0d columns, %0d lines in a page, never left as a long burst", width, longest
+            ));
       end
     end
   endtask
