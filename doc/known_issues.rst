@@ -441,7 +441,9 @@ Weaknesses found by review
        queued. In the other ten tests another check fires first: ev_rdma's check that
        every R beat has a busy ID, the context check, or ev_id_ctx's own check, which
        also fails on a free of an idle ID and is evaluated first in the same cycle.
-       A mutant row is killed only by a line that
+       ``a_count_no_wrap`` of ev_rdma and ev_wdma, which now checks the count of every
+       command slot instead of the head slot's alone, has not been seen to fire on a
+       planted fault. A mutant row is killed only by a line that
        a testbench check, an assertion or a cycle watchdog printed, and a crash is a
        result of its own that fails ``make mutants``. Classified again with that rule,
        the logs of ``make ci`` on ``6856268`` keep every result (67 rows killed, row 69
