@@ -292,6 +292,35 @@ Design review findings are named by their failing case. Shapes are written (n, k
        wall time on the shared machine (``make tb-test-mixed_random`` and the
        binary run with ``+seed=1`` to ``+seed=24``).
      -
+   * - ``host_addresses``
+     - Every descriptor ring, the completion ring and every job buffer above 4 GiB,
+       with high address words that differ in every byte and bit 63 set on most. The
+       completion ring runs across a 4 GiB boundary at slot 4, ring 0 at slot 8 and
+       ring 1 at slot 1, and 20 jobs on ring 0 take it round its 16 slots. One job of
+       each type on (24, 16) with 200-byte shards has a data shard 2 bytes and a parity
+       shard 62 bytes into a line, its pointer list 8-byte aligned and its status array
+       at an odd address, each running across a 4 GiB boundary of its own, and so does
+       the DELTA new data. A (2, 1) ENCODE has 1 MiB shards, the largest length, across
+       a boundary at a 2-byte offset. The base registers must read back as written,
+       VERIFY must name exactly its two bad shards and REPAIR its one located shard,
+       and ``CQ_PROD`` must give the records' slot and phase after three passes round
+       the ring.
+     -
+   * - ``scheduler_enable``
+     - ``CTRL.ENABLE``, ``STATUS.BUSY`` and the completion-ring registers. With the
+       scheduler off and idle, ``CQ_CONS`` ignores bits at and above ``LG_ENTRIES``,
+       ``CQ_SIZE`` written with 0 stores 1, an accepted size write sets both indices to
+       0 and the phase to 1, and the ring is moved. Two descriptors rung with the
+       scheduler off are neither fetched nor dispatched for 1,000 cycles, ``qactive_o``
+       stays low, and ``Q_STATUS``, ``Q_HEAD`` and ``STATUS`` do not move. Once the
+       scheduler is on, with reads 200 to 260 cycles away, BUSY must be set while
+       queue 0 shows FETCHING before its first dispatch, and while its (256, 192) job
+       runs. The scheduler is turned off during that job: ``CQ_SIZE`` and
+       ``CQ_BASE_LO`` writes are ignored while BUSY, the job completes OK, the
+       descriptor behind it is not dispatched for 3,000 cycles, descriptors rung on
+       two other queues are not fetched, BUSY falls and ``qactive_o`` stays low. The
+       held jobs then run in a moved ring, and ``BUILD.VERSION`` must read 1.
+     -
 
 Power, quiesce and throughput tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -445,7 +474,10 @@ flagged, because the shard is no input of the job. The codeword check also runs 
 FAILED REPAIR or RECOVER, over the tiles that the model says were written, and a write
 into a later tile is outside every live buffer. After a READ_ERROR or WRITE_ERROR that is not
 on the pointer list, the status array must have been written, every erased or located
-shard must read UNRECOVERED, and a RECOVER record must carry the erased count. An
+shard must read UNRECOVERED, and a RECOVER record must carry the erased count. A stopped
+VERIFY instead marks LOCATED only shards that the model names as suspects, marks the
+others OK, and counts as many suspects as it marks LOCATED (a suspect that carries an
+error code may be among them). An
 ABORTED RECOVER carries the erased count, or zero when it stopped before its pointer
 list was counted.
 
@@ -665,6 +697,15 @@ strobes.
        list index or 0xFFFE. REPAIR with SLVERR on the write-back of its one corrected
        shard, a WRITE_ERROR with that index. A REPAIR after them must correct its
        shard. Written for the error paths of the decode jobs, and not yet run.
+     -
+   * - ``decode_read_errors``
+     - (64, 48) with 16 KiB shards. VERIFY with bad shards 3 and 50 in columns 5 and 9,
+       and REPAIR with shards 10 and 60 erased and shard 3 bad in column 5, each with
+       a read of data shard 47 refused at column 5,984, which both load only after the
+       first tile's solves. Independently of the model, VERIFY must complete READ_ERROR
+       with index 47, two suspects, LOCATED for shards 3 and 50 and READ_ERROR for
+       shard 47, and REPAIR READ_ERROR with index 47, three bad shards and UNRECOVERED
+       for shards 3, 10 and 60. A VERIFY with one bad symbol follows.
      -
 
 Stop-state tests
@@ -1892,5 +1933,8 @@ Not covered yet
   tests on short stripes (see Configuration sweep). The directed DELTA, RECOVER,
   REPAIR and VERIFY tests, stops, errors, the host tests and the measured targets run
   on the default build only.
-* The ``CQ_SIZE`` and ring-configuration write rules (writes ignored while
-  enabled or busy) have no top-level test yet.
+* ``register_rules``, which checks that the ring-configuration registers ignore
+  writes while the queue is enabled, has no row in the tables above. The same
+  registers written while the queue is aborting, and ``Q_CTRL.ENABLE`` written with 1
+  during an abort, have no top-level test. ``scheduler_enable`` drives the
+  completion-ring registers.

@@ -450,7 +450,7 @@ class ev_scoreboard extends ev_mem_listener;
       end
     endcase
 
-    if (stopped && seen != ev_pkg::CplAborted) check_status_array(job, seen, record.error_index);
+    if (stopped && seen != ev_pkg::CplAborted) check_status_array(job, seen, record);
   endfunction
 
   protected function void check_error_record(ev_job job, ev_pkg::cpl_t record,
@@ -502,13 +502,22 @@ class ev_scoreboard extends ev_mem_listener;
   endfunction
 
   // The status array after an error: the named shard carries its code, others
-  // may carry one only if their own transfers can fail
+  // may carry one only if their own transfers can fail. A stopped VERIFY keeps
+  // LOCATED for the suspects it had found, which are as many as its record counts.
   protected function void check_status_array(ev_job job, ev_pkg::cpl_status_e seen,
-                                             bit [15:0] error_index);
+                                             ev_pkg::cpl_t record);
     byte unsigned code;
+    bit [15:0] error_index = record.error_index;
+    int unsigned located = 0;
+    int unsigned hidden = 0;
     if (!job.status_enabled() || error_index == ErrorIndexPointerList) return;
     for (int unsigned i = 0; i < job.n; i++) begin
       code = mem.read_byte(job.status_addr + i);
+      // An error code hides whether a VERIFY suspect had been found
+      if ((i == error_index || code inside {ev_pkg::ShardReadError, ev_pkg::ShardWriteError}) &&
+          job.opcode == ev_pkg::OpVerify && job.prediction.status_bytes[i] == ev_pkg::ShardLocated) begin
+        hidden++;
+      end
       if (i == error_index) begin
         bit [7:0] wanted = (seen == ev_pkg::CplReadError) ? ev_pkg::ShardReadError : ev_pkg::ShardWriteError;
         if (code != wanted) begin
@@ -523,6 +532,17 @@ class ev_scoreboard extends ev_mem_listener;
           ev_tb_log::error(
               name, $sformatf(
               "%s status byte %0d is %0d without an injected error", job.describe(), i, code));
+        end
+      end else if (job.opcode == ev_pkg::OpVerify) begin
+        if (code == ev_pkg::ShardLocated && job.prediction.status_bytes[i] == ev_pkg::ShardLocated) begin
+          located++;
+        end else if (code != ev_pkg::ShardOk) begin
+          ev_tb_log::error(name, $sformatf(
+                           "%s status byte %0d is %0d, the model's suspects are LOCATED and the rest OK",
+                           job.describe(),
+                           i,
+                           code
+                           ));
         end
       end else if (job.prediction.status_bytes[i] inside {ev_pkg::ShardErased, ev_pkg::ShardLocated,
                                                           ev_pkg::ShardUnrecovered}) begin
@@ -541,6 +561,16 @@ class ev_scoreboard extends ev_mem_listener;
                          job.prediction.status_bytes[i]
                          ));
       end
+    end
+    if (job.opcode == ev_pkg::OpVerify &&
+        (record.bad_count < located || record.bad_count > located + hidden)) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s %s with %0d suspects, its status array marks %0d LOCATED",
+                       job.describe(),
+                       seen.name(),
+                       record.bad_count,
+                       located
+                       ));
     end
   endfunction
 

@@ -4,6 +4,8 @@
 `include "ev_tests_corner.svh"
 `include "ev_tests_stop_states.svh"
 `include "ev_tests_mixed.svh"
+`include "ev_tests_late_errors.svh"
+`include "ev_tests_rules.svh"
 
 function automatic ev_test_base create_test(string test_name, ev_env env);
   ev_test_encode_perf encode_perf;
@@ -282,7 +284,10 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
       mixed_random = new(env);
       return mixed_random;
     end
-    default: return create_corner_test(test_name, env);
+    default: begin
+      ev_test_base test = create_corner_test(test_name, env);
+      return (test != null) ? test : create_rules_test(test_name, env);
+    end
   endcase
 endfunction
 
