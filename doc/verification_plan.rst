@@ -321,6 +321,20 @@ Design review findings are named by their failing case. Shapes are written (n, k
        two other queues are not fetched, BUSY falls and ``qactive_o`` stays low. The
        held jobs then run in a moved ring, and ``BUILD.VERSION`` must read 1.
      -
+   * - ``abort_rules``
+     - Far reads. A (256, 192) job runs on queue 0 while the fetch of the descriptor
+       behind it gets SLVERR, so the entry holds a fetch error. ``Q_CTRL`` is written
+       with ABORT and ENABLE together, then, while ABORTING is set, with ENABLE, with a
+       second ABORT, and ``Q_SIZE`` and ``Q_BASE_LO`` are written: ``Q_STATUS`` must
+       show ABORTING without ENABLED throughout and the ring registers must not change.
+       After the acknowledgement the running job has its record, the entry is dropped
+       with no FETCH_ERROR record, ``Q_STATUS`` reads 0, ``Q_HEAD`` 1 and ``Q_CTRL``
+       its weight with ENABLE and ABORT clear. Writes to ``Q_HEAD``, ``CQ_PROD``,
+       ``ID`` and ``STATUS.BUSY`` answer OKAY and change nothing. Once the queue is
+       enabled the slot is fetched again and completes OK. A dispatched fetch error
+       on queue 1 then halts it, and writing ENABLE clears ``Q_STATUS.HALTED`` and
+       runs the next slot.
+     -
 
 Power, quiesce and throughput tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1874,6 +1888,70 @@ flight. The engine build of ``make tb-test-power_idle_gating``, run as
 never happened (stalled_recover ended first)" and 0 of 6 such stalls, and the same
 build without the argument passed.
 
+``host_addresses``, ``scheduler_enable``, ``abort_rules`` and ``decode_read_errors`` take
+``+plant=NAME``, which makes their stimulus or their expectation wrong on purpose. Each
+plant below was run on the engine build that ``make tb-test-NAME`` uses, as
+``tb_top +verilator+rand+reset+2 +verilator+seed+1 +test=NAME +plant=PLANT``, and each
+failed the test with the message given, while the same build without the argument passed
+all four tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Plant
+     - What it changes
+     - First message
+   * - ``queue_high``
+     - ``Q_BASE_HI`` of queue 1 written as 0, its descriptors left high
+     - a read of line 0xFFFFFFC0 that is no live job's input
+   * - ``cq_high``
+     - ``CQ_BASE_HI`` written as 0
+     - a record write at 0xFFFFFFC0 outside every live buffer
+   * - ``no_carry``
+     - the descriptors of ring 0's slots 8 to 15 moved to the address that lacks the
+       carry into the high word
+     - slot 8 completed INVALID with tag 0
+   * - ``status_even``
+     - the descriptor names the byte below the odd status array
+     - a status write outside every live buffer
+   * - ``enabled_early``
+     - the scheduler turned on before the doorbells
+     - ``qactive_o`` high in 1,000 of 1,000 cycles, and 83 reads
+   * - ``stays_enabled``
+     - ``CTRL`` written with 1 where the test turns the scheduler off
+     - four records after the scheduler was turned off, and fetches of queues 1 and 2
+   * - ``busy_inverted``
+     - BUSY expected clear during the first fetch
+     - ``STATUS`` 0x1 while the first descriptor fetch is outstanding
+   * - ``resize_kept``
+     - ``CQ_PROD`` expected unchanged by a ``CQ_SIZE`` write
+     - ``CQ_PROD`` reads 0x00010000, expected 0x00010003
+   * - ``late_enable``
+     - ENABLE written after the acknowledgement instead of during the abort
+     - a FETCH_ERROR record for the slot behind the aborted job
+   * - ``keep_error``
+     - the failing fetch left in place when the queue is enabled again
+     - the slot behind the aborted job completed FETCH_ERROR
+   * - ``ro_as_rw``
+     - ``Q_TAIL`` written where the test writes ``Q_HEAD``
+     - ``Q_TAIL`` reads 7, expected 2
+   * - ``verify_unrecovered``
+     - VERIFY's suspects expected UNRECOVERED after the stop
+     - status byte 3 is 2, the test needs 5
+   * - ``not_suspect``
+     - shard 50 taken off the model's suspects after submission
+     - the scoreboard's status byte 50 is 2, and two suspects against one LOCATED
+   * - ``repair_count``
+     - REPAIR expected with one bad shard fewer
+     - three bad shards where the test needs two
+
+Before ``decode_read_errors`` the scoreboard required UNRECOVERED for every shard that the
+model marks LOCATED in a stopped job, VERIFY included, although the host interface keeps
+LOCATED for VERIFY suspects after an error. No test stopped a VERIFY that had found a
+suspect, so the rule never ran. The design writes LOCATED there, as the
+``verify_unrecovered`` run shows.
+
 That the top-level tests
 can fail on a design fault is shown by the mutant runs (``make mutants``), which
 plant one-line faults in a copy of the RTL.
@@ -1934,7 +2012,14 @@ Not covered yet
   REPAIR and VERIFY tests, stops, errors, the host tests and the measured targets run
   on the default build only.
 * ``register_rules``, which checks that the ring-configuration registers ignore
-  writes while the queue is enabled, has no row in the tables above. The same
-  registers written while the queue is aborting, and ``Q_CTRL.ENABLE`` written with 1
-  during an abort, have no top-level test. ``scheduler_enable`` drives the
-  completion-ring registers.
+  writes while the queue is enabled, has no row in the tables above.
+* These rules of the host interface have no top-level test: a DELTA read error on
+  shard j or on a parity shard (only the new data is refused), an abort of a queue
+  whose fetch error has been dispatched, and a write of 1 to the RO ``GLOBAL_ERROR``
+  cause. Rings of more than 128 slots and completion rings of more than 256 records
+  are not used.
+* The bad-shard count of a REPAIR that stopped on a write error, and the solves of an
+  ABORTED REPAIR or VERIFY, are compared with nothing.
+* ``power_quiesce`` compares the registers that its snapshot reads, which leave out
+  ``Q_BASE_LO``, ``Q_BASE_HI``, ``Q_SIZE``, ``Q_CTRL``, ``CQ_BASE_LO``, ``CQ_BASE_HI``
+  and ``ERROR``.

@@ -1,4 +1,5 @@
-// Ring and buffer addresses across the 64-bit space, and the global scheduler enable
+// Ring and buffer addresses across the 64-bit space, the global scheduler enable and
+// the register rules around an abort
 
 // Descriptor fetches as the bus shows them: every AR into a descriptor ring
 class ev_fetch_watch extends ev_mem_listener;
@@ -491,10 +492,174 @@ class ev_test_scheduler_enable extends ev_test_base;
   endtask
 endclass
 
+// Register rules around an abort and a fetch error. A long job runs on queue 0 while
+// the fetch of the descriptor behind it fails. The abort is written together with
+// ENABLE, and while it is in progress ENABLE, Q_SIZE and a second ABORT are written and
+// must change nothing. After the acknowledgement the failed entry is gone without a
+// record, the head stays on its slot, the queue is not halted and ABORT reads 0. RO
+// registers ignore writes with OKAY. Then the slot is fetched again and runs, and on
+// queue 1 a fetch error that is dispatched halts the queue until it is enabled again.
+class ev_test_abort_rules extends ev_test_base;
+  // +plant=NAME: late_enable writes ENABLE after the acknowledgement instead of during
+  // the abort, keep_error leaves the failing fetch in place, ro_as_rw writes Q_TAIL
+  // where the test writes an RO register
+  string plant = "";
+
+  function new(ev_env env);
+    super.new(env, "abort_rules");
+    budget = 2_000_000;
+  endfunction
+
+  virtual function void configure();
+    void'($value$plusargs("plant=%s", plant));
+    mem.set_far();
+    mem.write_latency_min = 10;
+    mem.write_latency_max = 40;
+    host.weight[0] = 5;
+  endfunction
+
+  task expect_reg(bit [31:0] addr, bit [31:0] expected, string what);
+    bit [31:0] value;
+    host.read_reg(addr, value);
+    if (value != expected) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s: 0x%03h reads 0x%08h, expected 0x%08h", what, addr, value, expected));
+    end
+  endtask
+
+  // Q_STATUS while the abort must still be in progress
+  task expect_aborting(string after);
+    bit [31:0] value;
+    host.read_reg(queue_reg(0, RegQStatus), value);
+    if (!value[QStatusAbortingBit] || value[QStatusEnabledBit]) begin
+      ev_tb_log::error(name, $sformatf(
+                       "Q_STATUS 0x%0h after %s, expected ABORTING and not ENABLED", value, after));
+    end
+  endtask
+
+  virtual task body();
+    ev_job long_job;
+    ev_job behind;
+    ev_job broken;
+    ev_job resumed;
+    bit [31:0] value;
+    bit [31:0] ro_addr;
+    longint unsigned start;
+    longint unsigned ack;
+    int unsigned records_before;
+
+    host.setup();
+    long_job = encode_job("long", 256, 6, 4096);
+    behind   = encode_job("behind_fetch_error", 16, 3, 128);
+    mem.add_error_range(host.ring_base[0] + ev_pkg::DescBytes, ev_pkg::DescBytes, 1, 0,
+                        ev_pkg::AxiRespSlverr);
+    host.submit(long_job, 0, 0);
+    host.submit(behind, 0);
+
+    // The fetch error sits in the buffer entry while the job runs
+    start = env.ctrl.cycle;
+    do begin
+      host.read_reg(queue_reg(0, RegQStatus), value);
+    end while (!(value[QStatusRunningBit] && value[QStatusPrefetchedBit]) &&
+               env.ctrl.cycle - start < 100_000);
+    if (!(value[QStatusRunningBit] && value[QStatusPrefetchedBit])) begin
+      ev_tb_log::error(
+          name, $sformatf(
+          "queue 0 never held its failed fetch beside a running job (Q_STATUS 0x%0h)", value));
+    end
+    while (!long_job.started && env.ctrl.cycle - start < 100_000) @(posedge env.ctrl.clk_i);
+    env.wait_cycles(500);
+    long_job.prediction.allow(ev_pkg::CplAborted);
+
+    // ABORT wins over ENABLE in one write; ENABLE, Q_SIZE and ABORT again do nothing
+    records_before = sb.records;
+    host.write_reg(queue_reg(0, RegQCtrl), host.q_ctrl_value(0, 1, 1));
+    host.queue_enabled[0] = 0;
+    expect_aborting("ABORT and ENABLE written together");
+    if (plant != "late_enable") begin
+      host.write_reg(queue_reg(0, RegQCtrl), host.q_ctrl_value(0, 1));
+      expect_aborting("ENABLE written during the abort");
+    end
+    host.write_reg(queue_reg(0, RegQSize), 2);
+    host.write_reg(queue_reg(0, RegQBaseLo), 32'h0BAD_0000);
+    host.write_reg(queue_reg(0, RegQCtrl), host.q_ctrl_value(0, 0, 1));
+    expect_aborting("Q_SIZE, Q_BASE_LO and a second ABORT written during the abort");
+    expect_reg(queue_reg(0, RegQSize), host.ring_lg[0], "Q_SIZE written during the abort");
+    expect_reg(queue_reg(0, RegQBaseLo), host.ring_base[0][31:0],
+               "Q_BASE_LO written during the abort");
+    host.wait_abort_ack(0, ack, 1_000_000);
+    if (plant == "late_enable") host.write_reg(queue_reg(0, RegQCtrl), host.q_ctrl_value(0, 1));
+
+    // The failed entry is dropped: no record, the head stays, no halt
+    env.wait_cycles(2000);
+    if (sb.records != records_before + (long_job.done ? 1 : 0)) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%0d records after the abort, the running job accounts for %0d",
+                       sb.records - records_before,
+                       long_job.done
+                       ));
+    end
+    if (!long_job.done) ev_tb_log::error(name, "the running job has no record after the abort");
+    if (behind.done) ev_tb_log::error(name, $sformatf("%s completed at the abort", behind.name));
+    expect_reg(queue_reg(0, RegQStatus), 0, "Q_STATUS after the abort");
+    expect_reg(queue_reg(0, RegQHead), 1, "Q_HEAD after the abort");
+    expect_reg(queue_reg(0, RegQCtrl), host.q_ctrl_value(0, 0), "Q_CTRL after the abort");
+    // COMPLETION may still be set for the aborted job's record
+    host.read_reg(queue_reg(0, RegQIrqStatus), value);
+    if (value[IrqHaltedBit] || value[IrqAbortDoneBit] || value[IrqGlobalErrorBit]) begin
+      ev_tb_log::error(name, $sformatf("Q_IRQ_STATUS 0x%0h after the abort was cleared", value));
+    end
+
+    // RO registers answer OKAY and keep their value
+    ro_addr = (plant == "ro_as_rw") ? queue_reg(0, RegQTail) : queue_reg(0, RegQHead);
+    host.write_reg(ro_addr, 32'h0000_0007);
+    expect_reg(queue_reg(0, RegQHead), 1, "Q_HEAD after a write");
+    expect_reg(queue_reg(0, RegQTail), 2, "Q_TAIL after a write to Q_HEAD");
+    host.read_reg(RegCqProd, value);
+    host.write_reg(RegCqProd, ~value);
+    expect_reg(RegCqProd, value, "CQ_PROD after a write");
+    host.write_reg(RegId, 0);
+    expect_reg(RegId, IdValue, "ID after a write");
+    host.write_reg(RegStatus, 1 << StatusBusyBit);
+    expect_reg(RegStatus, 0, "STATUS after a write of BUSY");
+
+    // The slot at the head is fetched again and runs
+    if (plant != "keep_error") mem.clear_error_ranges();
+    host.enable_queue(0);
+    host.wait_done(400_000, "the descriptor behind the aborted job");
+
+    // A dispatched fetch error halts queue 1 until ENABLE is written again
+    mem.add_error_range(host.ring_base[1], ev_pkg::DescBytes, 1, 0, ev_pkg::AxiRespDecerr);
+    broken  = encode_job("fetch_fails", 16, 3, 128);
+    resumed = encode_job("after_halt", 16, 3, 128);
+    host.submit(broken, 1, 0);
+    host.submit(resumed, 1);
+    broken.prediction.status = ev_pkg::CplFetchError;
+    resumed.may_stay = 1;
+    start = env.ctrl.cycle;
+    while (!broken.done && env.ctrl.cycle - start < 100_000) @(posedge env.ctrl.clk_i);
+    env.wait_cycles(500);
+    host.read_reg(queue_reg(1, RegQStatus), value);
+    if (!value[QStatusHaltedBit] || value[QStatusEnabledBit]) begin
+      ev_tb_log::error(name, $sformatf("queue 1 Q_STATUS 0x%0h after the fetch error", value));
+    end
+    mem.clear_error_ranges();
+    host.write_reg(queue_reg(1, RegQIrqStatus), 1 << IrqHaltedBit);
+    resumed.may_stay = 0;
+    host.enable_queue(1);
+    host.read_reg(queue_reg(1, RegQStatus), value);
+    if (value[QStatusHaltedBit] || !value[QStatusEnabledBit]) begin
+      ev_tb_log::error(name, $sformatf("queue 1 Q_STATUS 0x%0h once enabled again", value));
+    end
+    host.wait_done(400_000, "the descriptor after the halt");
+  endtask
+endclass
+
 function automatic ev_test_base create_rules_test(string test_name, ev_env env);
   ev_test_host_addresses host_addresses;
   ev_test_scheduler_enable scheduler_enable;
   ev_test_decode_read_errors decode_read_errors;
+  ev_test_abort_rules abort_rules;
   case (test_name)
     "host_addresses": begin
       host_addresses = new(env);
@@ -507,6 +672,10 @@ function automatic ev_test_base create_rules_test(string test_name, ev_env env);
     "decode_read_errors": begin
       decode_read_errors = new(env);
       return decode_read_errors;
+    end
+    "abort_rules": begin
+      abort_rules = new(env);
+      return abort_rules;
     end
     default: return null;
   endcase
