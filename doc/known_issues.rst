@@ -386,12 +386,13 @@ Weaknesses found by review
        table's README).
    * - Host-interface rules without a top-level test
      - A review of the top-level tests against the host interface found rules that no
-       test drives, among them a DELTA read error on shard j or a parity shard and an
-       abort of a queue whose fetch error has been dispatched. They are listed in the
-       verification plan (Not covered yet). Addresses above 4 GiB, the scheduler
-       enable, the register rules around an abort and a VERIFY stopped after locating
-       suspects are driven by ``host_addresses``, ``scheduler_enable``,
-       ``abort_rules`` and ``decode_read_errors``.
+       test drives, among them an abort of a queue whose fetch error has been
+       dispatched. They are listed in the verification plan (Not covered yet).
+       Addresses above 4 GiB, the scheduler enable, the register rules around an
+       abort, DELTA read errors on shard j and a parity shard, and a VERIFY stopped
+       after locating suspects are driven by ``host_addresses``,
+       ``scheduler_enable``, ``abort_rules``, ``delta_read_errors`` and
+       ``decode_read_errors``.
    * - Constant tables and flop arrays
      - ev_kes's s_r table (``Images`` in ev_kes_ctrl) is exactly 4,096 bits, the
        platform's memory limit, and the largest constant table that the memory check of

@@ -596,6 +596,11 @@ strobes.
        0xFFFD, status array written), SLVERR on a parity write (WRITE_ERROR, index
        200). Then a legal job.
      -
+   * - ``delta_read_errors``
+     - (64, 48) with 1 KiB shards: SLVERR on a read of the old data shard j (index 20)
+       and DECERR on a read of parity shard 55, each a READ_ERROR with that index and
+       READ_ERROR in the shard's status byte. Then a legal job.
+     -
    * - ``delta_stopped``
      - (128, 64) with 16 KiB shards, far memory. Aborted as soon as it reads:
        ABORTED with DATA_WRITTEN clear. Aborted after its first parity write
@@ -1888,12 +1893,12 @@ flight. The engine build of ``make tb-test-power_idle_gating``, run as
 never happened (stalled_recover ended first)" and 0 of 6 such stalls, and the same
 build without the argument passed.
 
-``host_addresses``, ``scheduler_enable``, ``abort_rules`` and ``decode_read_errors`` take
-``+plant=NAME``, which makes their stimulus or their expectation wrong on purpose. Each
+``host_addresses``, ``scheduler_enable``, ``abort_rules``, ``decode_read_errors`` and
+``delta_read_errors`` take ``+plant=NAME``, which makes their stimulus or their expectation wrong on purpose. Each
 plant below was run on the engine build that ``make tb-test-NAME`` uses, as
 ``tb_top +verilator+rand+reset+2 +verilator+seed+1 +test=NAME +plant=PLANT``, and each
 failed the test with the message given, while the same build without the argument passed
-all four tests.
+all five tests.
 
 .. list-table::
    :header-rows: 1
@@ -1945,6 +1950,9 @@ all four tests.
    * - ``repair_count``
      - REPAIR expected with one bad shard fewer
      - three bad shards where the test needs two
+   * - ``wrong_index``
+     - the old-data error expected at shard 21
+     - error index 0x14, expected 0x15
 
 Before ``decode_read_errors`` the scoreboard required UNRECOVERED for every shard that the
 model marks LOCATED in a stopped job, VERIFY included, although the host interface keeps
@@ -2013,11 +2021,10 @@ Not covered yet
   on the default build only.
 * ``register_rules``, which checks that the ring-configuration registers ignore
   writes while the queue is enabled, has no row in the tables above.
-* These rules of the host interface have no top-level test: a DELTA read error on
-  shard j or on a parity shard (only the new data is refused), an abort of a queue
-  whose fetch error has been dispatched, and a write of 1 to the RO ``GLOBAL_ERROR``
-  cause. Rings of more than 128 slots and completion rings of more than 256 records
-  are not used.
+* These rules of the host interface have no top-level test: an abort of a queue whose
+  fetch error has been dispatched, and a write of 1 to the RO ``GLOBAL_ERROR`` cause.
+  Rings of more than 128 slots and completion rings of more than 256 records are not
+  used.
 * The bad-shard count of a REPAIR that stopped on a write error, and the solves of an
   ABORTED REPAIR or VERIFY, are compared with nothing.
 * ``power_quiesce`` compares the registers that its snapshot reads, which leave out

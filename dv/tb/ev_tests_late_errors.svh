@@ -1,4 +1,4 @@
-// Read errors after a decode job has located shards
+// Read errors after a decode job has located shards, and on the inputs of DELTA
 
 // VERIFY and REPAIR of (64, 48) with 16 KiB shards. Bad shards sit in the first
 // columns, and a read of data shard 47 fails at column 5,984, in the last chunk of
@@ -100,6 +100,65 @@ class ev_test_decode_read_errors extends ev_decode_test;
     expect_stop(repair, (plant == "repair_count") ? 2 : 3, codes);
     if (built && after.seen_status != ev_pkg::CplMismatch) begin
       ev_tb_log::error(name, $sformatf("%s completed %s", after.name, after.seen_status.name()));
+    end
+  endtask
+endclass
+
+// DELTA refused on a read of its old data shard j and on a read of a parity shard:
+// READ_ERROR with that shard's list index and its code in the status array, then a
+// legal DELTA on the same queue
+class ev_test_delta_read_errors extends ev_delta_test;
+  // +plant=wrong_index expects the neighbouring shard's index for the old-data error
+  string plant = "";
+
+  function new(ev_env env);
+    super.new(env, "delta_read_errors");
+  endfunction
+
+  virtual function void configure();
+    void'($value$plusargs("plant=%s", plant));
+    mem.set_backpressure(80);
+  endfunction
+
+  virtual task body();
+    ev_job old_data;
+    ev_job parity;
+    ev_job after;
+    ev_job stopped  [2];
+    start_host();
+
+    old_data = delta_job("old_data_slverr", 64, 4, 1024, 20);
+    mem.add_error_range(old_data.shard_addr[20] + 512, 64, 1, 0, ev_pkg::AxiRespSlverr);
+    host.submit(old_data, 0, 0);
+    expect_status(old_data, ev_pkg::CplReadError);
+
+    parity = delta_job("parity_decerr", 64, 4, 1024, 7);
+    mem.add_error_range(parity.shard_addr[55] + 256, 64, 1, 0, ev_pkg::AxiRespDecerr);
+    host.submit(parity, 0, 0);
+    expect_status(parity, ev_pkg::CplReadError);
+
+    after = delta_job("after_errors", 32, 4, 512, 9);
+    host.submit(after, 0);
+    host.wait_done(budget);
+
+    check_error_index(old_data, (plant == "wrong_index") ? 21 : 20);
+    check_error_index(parity, 55);
+    stopped[0] = old_data;
+    stopped[1] = parity;
+    foreach (stopped[j]) begin
+      int unsigned index = (j == 0) ? 20 : 55;
+      if (built && stopped[j].done && mem.read_byte(
+              stopped[j].status_addr + index
+          ) != ev_pkg::ShardReadError) begin
+        ev_tb_log::error(name, $sformatf(
+                         "%s status byte %0d is %0d, expected READ_ERROR",
+                         stopped[j].name,
+                         index,
+                         mem.read_byte(
+                             stopped[j].status_addr + index
+                         )
+                         ));
+      end
     end
   endtask
 endclass

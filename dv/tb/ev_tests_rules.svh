@@ -660,6 +660,7 @@ function automatic ev_test_base create_rules_test(string test_name, ev_env env);
   ev_test_scheduler_enable scheduler_enable;
   ev_test_decode_read_errors decode_read_errors;
   ev_test_abort_rules abort_rules;
+  ev_test_delta_read_errors delta_read_errors;
   case (test_name)
     "host_addresses": begin
       host_addresses = new(env);
@@ -676,6 +677,10 @@ function automatic ev_test_base create_rules_test(string test_name, ev_env env);
     "abort_rules": begin
       abort_rules = new(env);
       return abort_rules;
+    end
+    "delta_read_errors": begin
+      delta_read_errors = new(env);
+      return delta_read_errors;
     end
     default: return null;
   endcase

@@ -44,7 +44,8 @@ TB_TESTS += power_idle_gating power_quiesce power_wake power_deny power_flush po
 TB_TESTS += decode_errors zero_stripe unaligned_shards wrr_credit abort_all reset_loaded
 TB_TESTS += stop_states_encode stop_states_delta stop_states_verify stop_states_recover \
 	stop_states_repair stop_states_repair_solve stop_states_reset
-TB_TESTS += mixed_random host_addresses scheduler_enable decode_read_errors abort_rules
+TB_TESTS += mixed_random host_addresses scheduler_enable decode_read_errors abort_rules \
+	delta_read_errors
 TB_TEST_RUNS = $(addprefix tb-test-,$(TB_TESTS))
 
 .PHONY: tb-selftest tb-test $(TB_TEST_RUNS)
