@@ -294,7 +294,7 @@ Design review findings are named by their failing case. Shapes are written (n, k
      -
    * - ``host_addresses``
      - Every descriptor ring, the completion ring and every job buffer above 4 GiB,
-       with high address words that differ in every byte and bit 63 set on most. The
+       each ring with a high address word of its own, many with bit 63 set. The
        completion ring runs across a 4 GiB boundary at slot 4, ring 0 at slot 8 and
        ring 1 at slot 1, and 20 jobs on ring 0 take it round its 16 slots. One job of
        each type on (24, 16) with 200-byte shards has a data shard 2 bytes and a parity
@@ -1894,11 +1894,11 @@ never happened (stalled_recover ended first)" and 0 of 6 such stalls, and the sa
 build without the argument passed.
 
 ``host_addresses``, ``scheduler_enable``, ``abort_rules``, ``decode_read_errors`` and
-``delta_read_errors`` take ``+plant=NAME``, which makes their stimulus or their expectation wrong on purpose. Each
-plant below was run on the engine build that ``make tb-test-NAME`` uses, as
-``tb_top +verilator+rand+reset+2 +verilator+seed+1 +test=NAME +plant=PLANT``, and each
-failed the test with the message given, while the same build without the argument passed
-all five tests.
+``delta_read_errors`` take ``+plant=NAME``, which makes their stimulus or their
+expectation wrong on purpose. Each plant below was run on the engine build that
+``make tb-test-NAME`` uses, as ``tb_top +verilator+rand+reset+2 +verilator+seed+1
++test=NAME +plant=PLANT``, and each failed the test with the message given, while the
+same build without the argument passed all five tests.
 
 .. list-table::
    :header-rows: 1

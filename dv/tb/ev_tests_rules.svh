@@ -33,8 +33,8 @@ class ev_fetch_watch extends ev_mem_listener;
   endfunction
 endclass
 
-// Rings, completion ring and job buffers above 4 GiB, with the high address words
-// all different, rings and buffers that run across a 4 GiB boundary, a pointer list
+// Rings, completion ring and job buffers above 4 GiB, each ring with a high address
+// word of its own, rings and buffers that run across a 4 GiB boundary, a pointer list
 // on an 8-byte offset and status arrays at odd addresses. Every job type runs once
 // on such buffers, queue 0 runs enough jobs to wrap its ring, and one ENCODE has
 // shards of the largest length, 1 MiB.
