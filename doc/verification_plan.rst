@@ -292,6 +292,49 @@ Design review findings are named by their failing case. Shapes are written (n, k
        wall time on the shared machine (``make tb-test-mixed_random`` and the
        binary run with ``+seed=1`` to ``+seed=24``).
      -
+   * - ``host_addresses``
+     - Every descriptor ring, the completion ring and every job buffer above 4 GiB,
+       each ring with a high address word of its own, many with bit 63 set. The
+       completion ring runs across a 4 GiB boundary at slot 4, ring 0 at slot 8 and
+       ring 1 at slot 1, and 20 jobs on ring 0 take it round its 16 slots. One job of
+       each type on (24, 16) with 200-byte shards has a data shard 2 bytes and a parity
+       shard 62 bytes into a line, its pointer list 8-byte aligned and its status array
+       at an odd address, each running across a 4 GiB boundary of its own, and so does
+       the DELTA new data. A (2, 1) ENCODE has 1 MiB shards, the largest length, across
+       a boundary at a 2-byte offset. The base registers must read back as written,
+       VERIFY must name exactly its two bad shards and REPAIR its one located shard,
+       and ``CQ_PROD`` must give the records' slot and phase after three passes round
+       the ring.
+     -
+   * - ``scheduler_enable``
+     - ``CTRL.ENABLE``, ``STATUS.BUSY`` and the completion-ring registers. With the
+       scheduler off and idle, ``CQ_CONS`` ignores bits at and above ``LG_ENTRIES``,
+       ``CQ_SIZE`` written with 0 stores 1, an accepted size write sets both indices to
+       0 and the phase to 1, and the ring is moved. Two descriptors rung with the
+       scheduler off are neither fetched nor dispatched for 1,000 cycles, ``qactive_o``
+       stays low, and ``Q_STATUS``, ``Q_HEAD`` and ``STATUS`` do not move. Once the
+       scheduler is on, with reads 200 to 260 cycles away, BUSY must be set while
+       queue 0 shows FETCHING before its first dispatch, and while its (256, 192) job
+       runs. The scheduler is turned off during that job: ``CQ_SIZE`` and
+       ``CQ_BASE_LO`` writes are ignored while BUSY, the job completes OK, the
+       descriptor behind it is not dispatched for 3,000 cycles, descriptors rung on
+       two other queues are not fetched, BUSY falls and ``qactive_o`` stays low. The
+       held jobs then run in a moved ring, and ``BUILD.VERSION`` must read 1.
+     -
+   * - ``abort_rules``
+     - Far reads. A (256, 192) job runs on queue 0 while the fetch of the descriptor
+       behind it gets SLVERR, so the entry holds a fetch error. ``Q_CTRL`` is written
+       with ABORT and ENABLE together, then, while ABORTING is set, with ENABLE, with a
+       second ABORT, and ``Q_SIZE`` and ``Q_BASE_LO`` are written: ``Q_STATUS`` must
+       show ABORTING without ENABLED throughout and the ring registers must not change.
+       After the acknowledgement the running job has its record, the entry is dropped
+       with no FETCH_ERROR record, ``Q_STATUS`` reads 0, ``Q_HEAD`` 1 and ``Q_CTRL``
+       its weight with ENABLE and ABORT clear. Writes to ``Q_HEAD``, ``CQ_PROD``,
+       ``ID`` and ``STATUS.BUSY`` answer OKAY and change nothing. Once the queue is
+       enabled the slot is fetched again and completes OK. A dispatched fetch error
+       on queue 1 then halts it, and writing ENABLE clears ``Q_STATUS.HALTED`` and
+       runs the next slot.
+     -
 
 Power, quiesce and throughput tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -445,7 +488,10 @@ flagged, because the shard is no input of the job. The codeword check also runs 
 FAILED REPAIR or RECOVER, over the tiles that the model says were written, and a write
 into a later tile is outside every live buffer. After a READ_ERROR or WRITE_ERROR that is not
 on the pointer list, the status array must have been written, every erased or located
-shard must read UNRECOVERED, and a RECOVER record must carry the erased count. An
+shard must read UNRECOVERED, and a RECOVER record must carry the erased count. A stopped
+VERIFY instead marks LOCATED only shards that the model names as suspects, marks the
+others OK, and counts as many suspects as it marks LOCATED (a suspect that carries an
+error code may be among them). An
 ABORTED RECOVER carries the erased count, or zero when it stopped before its pointer
 list was counted.
 
@@ -549,6 +595,11 @@ strobes.
      - (256, 192): SLVERR on the new data in its second half (READ_ERROR, index
        0xFFFD, status array written), SLVERR on a parity write (WRITE_ERROR, index
        200). Then a legal job.
+     -
+   * - ``delta_read_errors``
+     - (64, 48) with 1 KiB shards: SLVERR on a read of the old data shard j (index 20)
+       and DECERR on a read of parity shard 55, each a READ_ERROR with that index and
+       READ_ERROR in the shard's status byte. Then a legal job.
      -
    * - ``delta_stopped``
      - (128, 64) with 16 KiB shards, far memory. Aborted as soon as it reads:
@@ -665,6 +716,15 @@ strobes.
        list index or 0xFFFE. REPAIR with SLVERR on the write-back of its one corrected
        shard, a WRITE_ERROR with that index. A REPAIR after them must correct its
        shard. Written for the error paths of the decode jobs, and not yet run.
+     -
+   * - ``decode_read_errors``
+     - (64, 48) with 16 KiB shards. VERIFY with bad shards 3 and 50 in columns 5 and 9,
+       and REPAIR with shards 10 and 60 erased and shard 3 bad in column 5, each with
+       a read of data shard 47 refused at column 5,984, which both load only after the
+       first tile's solves. Independently of the model, VERIFY must complete READ_ERROR
+       with index 47, two suspects, LOCATED for shards 3 and 50 and READ_ERROR for
+       shard 47, and REPAIR READ_ERROR with index 47, three bad shards and UNRECOVERED
+       for shards 3, 10 and 60. A VERIFY with one bad symbol follows.
      -
 
 Stop-state tests
@@ -1847,6 +1907,73 @@ flight. The engine build of ``make tb-test-power_idle_gating``, run as
 never happened (stalled_recover ended first)" and 0 of 6 such stalls, and the same
 build without the argument passed.
 
+``host_addresses``, ``scheduler_enable``, ``abort_rules``, ``decode_read_errors`` and
+``delta_read_errors`` take ``+plant=NAME``, which makes their stimulus or their
+expectation wrong on purpose. Each plant below was run on the engine build that
+``make tb-test-NAME`` uses, as ``tb_top +verilator+rand+reset+2 +verilator+seed+1
++test=NAME +plant=PLANT``, and each failed the test with the message given, while the
+same build without the argument passed all five tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Plant
+     - What it changes
+     - First message
+   * - ``queue_high``
+     - ``Q_BASE_HI`` of queue 1 written as 0, its descriptors left high
+     - a read of line 0xFFFFFFC0 that is no live job's input
+   * - ``cq_high``
+     - ``CQ_BASE_HI`` written as 0
+     - a record write at 0xFFFFFFC0 outside every live buffer
+   * - ``no_carry``
+     - the descriptors of ring 0's slots 8 to 15 moved to the address that lacks the
+       carry into the high word
+     - slot 8 completed INVALID with tag 0
+   * - ``status_even``
+     - the descriptor names the byte below the odd status array
+     - a status write outside every live buffer
+   * - ``enabled_early``
+     - the scheduler turned on before the doorbells
+     - ``qactive_o`` high in 1,000 of 1,000 cycles, and 83 reads
+   * - ``stays_enabled``
+     - ``CTRL`` written with 1 where the test turns the scheduler off
+     - four records after the scheduler was turned off, and fetches of queues 1 and 2
+   * - ``busy_inverted``
+     - BUSY expected clear during the first fetch
+     - ``STATUS`` 0x1 while the first descriptor fetch is outstanding
+   * - ``resize_kept``
+     - ``CQ_PROD`` expected unchanged by a ``CQ_SIZE`` write
+     - ``CQ_PROD`` reads 0x00010000, expected 0x00010003
+   * - ``late_enable``
+     - ENABLE written after the acknowledgement instead of during the abort
+     - a FETCH_ERROR record for the slot behind the aborted job
+   * - ``keep_error``
+     - the failing fetch left in place when the queue is enabled again
+     - the slot behind the aborted job completed FETCH_ERROR
+   * - ``ro_as_rw``
+     - ``Q_TAIL`` written where the test writes ``Q_HEAD``
+     - ``Q_TAIL`` reads 7, expected 2
+   * - ``verify_unrecovered``
+     - VERIFY's suspects expected UNRECOVERED after the stop
+     - status byte 3 is 2, the test needs 5
+   * - ``not_suspect``
+     - shard 50 taken off the model's suspects after submission
+     - the scoreboard's status byte 50 is 2, and two suspects against one LOCATED
+   * - ``repair_count``
+     - REPAIR expected with one bad shard fewer
+     - three bad shards where the test needs two
+   * - ``wrong_index``
+     - the old-data error expected at shard 21
+     - error index 0x14, expected 0x15
+
+Before ``decode_read_errors`` the scoreboard required UNRECOVERED for every shard that the
+model marks LOCATED in a stopped job, VERIFY included, although the host interface keeps
+LOCATED for VERIFY suspects after an error. No test stopped a VERIFY that had found a
+suspect, so the rule never ran. The design writes LOCATED there, as the
+``verify_unrecovered`` run shows.
+
 That the top-level tests
 can fail on a design fault is shown by the mutant runs (``make mutants``), which
 plant one-line faults in a copy of the RTL.
@@ -1906,5 +2033,14 @@ Not covered yet
   tests on short stripes (see Configuration sweep). The directed DELTA, RECOVER,
   REPAIR and VERIFY tests, stops, errors, the host tests and the measured targets run
   on the default build only.
-* The ``CQ_SIZE`` and ring-configuration write rules (writes ignored while
-  enabled or busy) have no top-level test yet.
+* ``register_rules``, which checks that the ring-configuration registers ignore
+  writes while the queue is enabled, has no row in the tables above.
+* These rules of the host interface have no top-level test: an abort of a queue whose
+  fetch error has been dispatched, and a write of 1 to the RO ``GLOBAL_ERROR`` cause.
+  Rings of more than 128 slots and completion rings of more than 256 records are not
+  used.
+* The bad-shard count of a REPAIR that stopped on a write error, and the solves of an
+  ABORTED REPAIR or VERIFY, are compared with nothing.
+* ``power_quiesce`` compares the registers that its snapshot reads, which leave out
+  ``Q_BASE_LO``, ``Q_BASE_HI``, ``Q_SIZE``, ``Q_CTRL``, ``CQ_BASE_LO``, ``CQ_BASE_HI``
+  and ``ERROR``.
