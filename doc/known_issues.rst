@@ -431,6 +431,13 @@ Weaknesses found by review
        four-state simulation the pass done toward ev_loc and ev_kes is X until the
        first pass ends. With the clock running through reset they are loaded before
        reset ends.
+   * - Assertions that restate their logic
+     - About twenty assertions of ev_csr, ev_rdma, ev_wdma and ev_fifo restate the
+       logic that they check (a count of a vector no wider than its limit, a ready that
+       is the FIFO's own ready, a dispatch term that is part of the dispatch), so they
+       cannot fire and catch no fault. The Assertions sections of the ev_csr, ev_rdma
+       and ev_wdma chapters name them. They are kept as statements of intent and are not
+       counted as checks.
    * - Assertions that have not been seen to fire
      - ev_rdma's ``a_ctx_for_lookup`` has not been seen to fire, and it checks only
        that the lookup register's context was read for the beat's ID, not the context
