@@ -155,7 +155,8 @@ module ev_kes #(
       .GroupWidth(GroupWidth),
       .DegreeWidth(DegreeWidth),
       .TpCol(TpCol),
-      .WindowBlocks(WindowBlocks)
+      .WindowBlocks(WindowBlocks),
+      .StoreRows(StoreRows)
   ) u_ctrl (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

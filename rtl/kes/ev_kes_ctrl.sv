@@ -18,6 +18,7 @@ module ev_kes_ctrl #(
     parameter int unsigned DegreeWidth = 10,
     parameter int unsigned TpCol = 4,
     parameter int unsigned WindowBlocks = 1,
+    parameter int unsigned StoreRows = 512,
     localparam int unsigned SymWidth = Cfg.sym_width,
     localparam int unsigned RowWidth = Cfg.lg_n_max,
     localparam int unsigned ColIndexWidth = $clog2(2 * Cfg.lanes)
@@ -608,8 +609,8 @@ module ev_kes_ctrl #(
                    cmd_valid_i && cmd_ready_o |-> cmd_i.lg_t >= 4'd1 && cmd_i.lg_t <= 4'd8 &&
                    32'(cmd_i.erasures) <= (32'd1 << cmd_i.lg_t) &&
                    cmd_i.lg_n > cmd_i.lg_t && 32'(cmd_i.lg_n) < SymWidth &&
-                   (32'd2 << cmd_i.lg_t) <= (32'd1 << RowWidth))
-  else $error("ev_kes_ctrl: command outside lg T 1..8, f <= T, lg T < lg N < m, 2T rows");
+                   (32'd2 << cmd_i.lg_t) <= 32'(StoreRows))
+  else $error("ev_kes_ctrl: command outside lg T 1..8, f <= T, lg T < lg N < m, 2T store rows");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(
       cmd_i

@@ -29,9 +29,9 @@ module ev_kes_pass #(
     output logic       pass_valid_o,
     input  logic       pass_ready_i,
     output pass_t      pass_o,
+    input  logic       pass_done_valid_i,
     // The tag is not checked, passes never overlap
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       pass_done_valid_i,
     input  pass_done_t pass_done_i
     /* verilator lint_on UNUSEDSIGNAL */
 );

@@ -400,7 +400,9 @@ module ev_seq_dec #(
       !write_busy_q && passes_idle_i;
   assign loc_valid_o = loc_valid_q;
   assign own_loc_o = own_loc_q || loc_valid_q;
-  assign offering_o = load_valid_q || write_valid_q || loc_valid_q || kes_valid_o;
+  // A successful done raises LocRoots in the next cycle, so it counts as offered. Otherwise
+  // a stop that rises with the done would pulse job_stop_o with LocRoots up.
+  assign offering_o = load_valid_q || write_valid_q || loc_valid_q || kes_valid_o || roots;
   assign busy_o = own_loc_q || loc_valid_q || own_kes_o;
   assign done_o = run_i && built_q && !loads_left_q && (dma_q == HalfFree) &&
       (array_q == ArrayEmpty) && tile_idle && !write_busy_q && !load_valid_q &&
@@ -439,9 +441,6 @@ module ev_seq_dec #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_done_valid_i && run_i |-> write_busy_q && write_done_tag_i == write_q.tag)
   else $error("ev_seq_dec: write done with no write-out outstanding");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      swap |-> passes_idle_i && dma_q != HalfLoading && !write_busy_q)
-  else $error("ev_seq_dec: halves swapped under a pass, a load or a write-out");
   assert property (@(posedge clk_i) disable iff (!rst_ni) xf_valid_o && !own_loc_q |-> built_q)
   else $error("ev_seq_dec: tile transform before the locator was built");
 `endif

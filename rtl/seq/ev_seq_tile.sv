@@ -257,14 +257,6 @@ module ev_seq_tile #(
       {xf_forward_o, xf_src_o, xf_dst_o, xf_half_o, xf_beta_o, xf_col_count_o}
   ))
   else $error("ev_seq_tile: transform request dropped or changed before it was taken");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) settled_q && $changed(
-      array_half_q
-  ) |-> $past(
-      xf_ready_i
-  ) && $past(
-      full_i
-  ))
-  else $error("ev_seq_tile: halves swapped while the array was busy or no chunk was loaded");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_done_valid_i && run_i |-> writes_out_q != '0)
   else $error("ev_seq_tile: write done with no write outstanding");

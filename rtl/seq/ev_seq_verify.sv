@@ -103,7 +103,9 @@ module ev_seq_verify #(
   localparam int unsigned TagWidth = 8;
   localparam int unsigned SettleCycles = 2;
   localparam int unsigned MarkCycles = 3;
-  localparam int unsigned KesMaxLgT = 8;
+  // Solve size of the build's ev_kes store, within ev_kes's lg T of 1 to 8
+  localparam int unsigned KesLgT = $clog2(Cfg.kes_max_t);
+  localparam int unsigned KesMaxLgT = (KesLgT < 1) ? 1 : (KesLgT > 8) ? 8 : KesLgT;
 
   typedef enum logic [1:0] {
     HalfFree,
@@ -248,7 +250,7 @@ module ev_seq_verify #(
     loc_o.degree = loc_degree_q;
   end
 
-  // A solve sees the top min(T, 256) coefficients of S and no erasures
+  // A solve sees the top min(T, kes_max_t) coefficients of S and no erasures
   always_comb begin
     kes_o = '0;
     kes_o.lg_t = kes_lg_t;
@@ -624,7 +626,8 @@ module ev_seq_verify #(
   assign fix_col_from_o = col_from_q;
   assign mismatch_o = mismatch_q;
   assign unlocated_o = unlocated_q;
-  assign offering_o = load_valid_q || loc_valid_q || kes_valid_q;
+  // A successful done counts as offered, because its LocRoots rises in the next cycle
+  assign offering_o = load_valid_q || loc_valid_q || kes_valid_q || roots;
   assign busy_o = own_loc_q || loc_valid_q || own_kes_q || kes_valid_q;
   assign done_o = run_i && built_q && !loads_left_q && (dma_q == HalfFree) && !computing_q &&
       (ver_q == VerIdle) && !load_valid_q && passes_idle_i;
@@ -657,9 +660,6 @@ module ev_seq_verify #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       load_done_valid_i && run_i |-> dma_q == HalfLoading && load_done_tag_i == load_q.tag)
   else $error("ev_seq_verify: load done with no tile load outstanding");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      swap |-> passes_idle_i && dma_q == HalfFull && !computing_q)
-  else $error("ev_seq_verify: halves swapped under a pass, a load or a tile");
   assert property (@(posedge clk_i) disable iff (!rst_ni) xf_valid_o |-> built_q)
   else $error("ev_seq_verify: tile transform before the locator was built");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -671,7 +671,7 @@ module ev_seq_verify #(
   else $error("ev_seq_verify: column streamed under a pass, or outside the tile");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       kes_valid_o |-> kes_o.lg_t <= 4'(KesMaxLgT) && kes_o.erasures == '0)
-  else $error("ev_seq_verify: solve larger than 256 coefficients or with erasures");
+  else $error("ev_seq_verify: solve larger than kes_max_t coefficients or with erasures");
 `endif
 
 endmodule

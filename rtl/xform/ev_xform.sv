@@ -53,7 +53,7 @@ module ev_xform #(
     input  twid_rsp_t twid_rsp_i,
 
     // Per-row factors of a scale pass: the rows of the eight slots, and their factors exactly
-    // ScaleLatency cycles later (from ev_loc; tied to zero while it is absent)
+    // ScaleLatency cycles later (from ev_loc)
     output logic                           scale_req_valid_o,
     output logic [Slots-1:0][RowWidth-1:0] scale_req_row_o,
     input  logic [Slots-1:0][SymWidth-1:0] scale_factor_i,
