@@ -279,7 +279,15 @@ Weaknesses found by review
        next chunk instead, so the first chunk's case is not covered.
    * - Decode programs in the ev_seq unit testbench
      - The unit testbench ties off the ev_loc, ev_kes and ev_fix ports, so RECOVER,
-       DELTA and REPAIR are tested at the top level only.
+       DELTA and REPAIR are tested at the top level only. The one exception is the
+       stop around the end of the first solve of a REPAIR and a VERIFY job, which
+       ``test-seq-stop`` sweeps with behavioural neighbours. The top-level stop tests
+       do not aim at the cycle of a solve's done.
+   * - ``kes_max_t`` above 256
+     - The configuration rule only asks for a power of two. ev_kes solves lg T up to 8,
+       so with ``kes_max_t`` of 512 or more REPAIR validation would accept a T that
+       ev_kes's command check refuses. VERIFY caps its solve at lg T = 8. Both shipped
+       builds use 256, and no build above 256 has been tried.
    * - Formal proofs in CI
      - Every task of ``make formal`` runs in ``make formal-ci``, and only ``bmc_q2_r4``
        is bounded shorter there (36 cycles, the depth of ``cover_q2_r4``, instead of

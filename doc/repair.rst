@@ -213,8 +213,9 @@ VERIFY location
 VERIFY computes S for every column. A column with S = 0 is a codeword. For the others
 it locates suspects from S with B empty.
 
-For T up to 256 the solver takes S directly. For T above 256 it takes the top 256
-coefficients of S, indices T - 256 to T - 1. This works because S equals the top T
+For T up to ``kes_max_t`` (256 in both shipped builds) the solver takes S directly.
+For a larger T it takes the top ``kes_max_t`` coefficients of S, indices
+T - ``kes_max_t`` to T - 1. This works because S equals the top T
 coefficients of the padded column's N-point inverse transform, with no constant. To
 see this, write y = s_r(x). Then s_lgN(x) is a monic polynomial of degree N/T in y,
 and X_(N-T) is the product of s_t-hat(x) for t from r to lg N - 1, a polynomial of

@@ -2,7 +2,7 @@ ev_kes
 ======
 
 ev_kes solves the key equation of REPAIR and VERIFY. ev_seq streams it r_0 (Omega_B of
-the failing column, or the top 256 coefficients of S), and it runs the Euclidean
+the failing column, or the top min(T, ``kes_max_t``) coefficients of S), and it runs the Euclidean
 algorithm in the novel basis on r_(-1) = s_r(x) - s_r(beta*) and r_0 until the first
 remainder with 2 deg r_i < T + f. It then reports the degree of the Bezout factor t_i
 and whether the solve failed, and streams t_i to ev_loc, which finds its roots. The
@@ -517,8 +517,8 @@ Every module ends with its concurrent assertions, checked in simulation with
        during an own sweep (at the input and after the request register),
        buffer-port accesses with the store's tile width.
    * - ``ev_kes_ctrl``
-     - A command is legal (lg_t 1 to 8, f <= T, lg_t < lg_n < m, 2T rows in the
-       store) and holds until ready. Every step lowers the remainder's degree, and
+     - A command is legal (lg_t 1 to 8, f <= T, lg_t < lg_n < m, and 2T at most
+       the store's 2 max(16, T_max) rows) and holds until ready. Every step lowers the remainder's degree, and
        t_(i+1) has the degree that Euclid predicts (deg r_(i-1) - deg r_i + deg t_i).
        The leading term is nonzero and below h, the divisor's degree is below the
        dividend's, and ``done_valid_o`` lasts one cycle. After a stop no action

@@ -105,7 +105,8 @@ Job flow
      - Entered on an abort, the first read or write error during ``POINTERS``,
        ``COUNT`` or ``RUN``, or a decode tile that fails for good (FAILED).
        Nothing new is offered, and a command already offered is left to complete
-       its handshake. Then ``job_stop_o`` pulses for one cycle.
+       its handshake. A successful solve done counts as an offered LocRoots. Then
+       ``job_stop_o`` pulses for one cycle.
    * - ``DRAIN``
      - Wait until no pass is in flight, ev_loc and ev_kes have answered every
        command, and both ``rdma_idle_i`` and ``wdma_idle_i`` are high.
@@ -450,9 +451,11 @@ the first swap waits for it. Per tile:
      - With f = 0 the parity buffer holds S itself. Otherwise IFFT_T at beta* from the
        scratchpad rows into the parity buffer rebuilds S.
    * - 7
-     - KES command with no erasures and lg_t = min(r, 8), and the column's top
-       min(T, 256) coefficients of S (rows T - 256 to T - 1 when T is above 256)
-       streamed by ``ev_seq_coef``.
+     - KES command with no erasures and lg_t = min(r, max(1, lg ``kes_max_t``)), and
+       the column's top 2^lg_t coefficients of S streamed by ``ev_seq_coef``. That
+       is all of S when T is at most ``kes_max_t`` (256 in both shipped builds), and
+       rows T - ``kes_max_t`` to T - 1 otherwise. The ev_kes store is sized from
+       ``kes_max_t``, so a VERIFY solve always fits it.
    * - 8
      - On a successful solve, LocRoots, which marks the new roots in B. Four cycles
        after its done, LocBuild with the grown B. A failed solve, or a LocRoots that
@@ -570,6 +573,15 @@ successfully when the stop came is still followed by its LocRoots, because ev_ke
 holds t_i until ev_loc takes it and would otherwise refuse the next job's solve. The
 located rows of such a late LocRoots join the bad set and show as UNRECOVERED in a
 REPAIR status array. Nothing is written after the stop in either case.
+
+The LocRoots of a successful done is raised in the cycle after the done, and ev_kes
+may give that done in the first cycle of ``STOP``, because its done comes from
+registers and does not see a stop that rises in the same cycle. The REPAIR and
+VERIFY runners therefore report the done cycle itself as offering a command, so
+``STOP`` waits for the LocRoots handshake before ``job_stop_o``, as it does for a done
+that came a cycle earlier. The rule is the same in every case: a command that the
+runner has offered or has committed to offer is handed over before the stop pulse,
+and no command is offered in the pulse or after it.
 
 A decode tile that fails for good (RECOVER's check, or a REPAIR solve that fails,
 finds nothing new or exceeds the limit) records FAILED with the error index 0xFFFF
@@ -808,8 +820,8 @@ Every struct type is a type parameter, filled by ev_top from
      - Stop of the solve in progress, a level from the job's stop to ev_kes's done.
    * - ``kes_coef_valid_o``, ``kes_coef_ready_i``, ``kes_coef_o``, ``kes_coef_last_o``
      - out
-     - Omega of the failing column toward ev_kes, or for VERIFY the top min(T, 256)
-       coefficients of S, index 0 first.
+     - Omega of the failing column toward ev_kes, or for VERIFY the top
+       min(T, ``kes_max_t``) coefficients of S, index 0 first.
    * - ``fix_cfg_o``, ``fix_clear_o``
      - out
      - ev_fix mode with f, T, the tile width and the first column to check, held
@@ -848,8 +860,7 @@ Each module ends with its concurrent assertions:
 * every outgoing valid (job end, pointer list, load, write, status command and
   beat, transform request, pass, ev_loc command, coefficient) holds with a stable
   payload until its ready;
-* a load never targets the half on ``array_half_o``, and the half flips only when
-  the pass generator is idle and no load or write-out is offered or outstanding;
+* a load never targets the half on ``array_half_o``;
 * every pass of ev_seq carries the half on ``array_half_o``, layers inside the
   transform, a one-layer pass only at layer 0, and no layers exactly when lg_size is
   0 (scale passes excepted);
@@ -859,13 +870,13 @@ Each module ends with its concurrent assertions:
 * a decode tile transform starts only after the locator is built;
 * a VERIFY load never skips rows, no VERIFY pass writes toward ev_wdma or into
   scratchpad rows other than the coset rows, and a VERIFY solve has no erasures and at
-  most 256 coefficients, streamed only while no pass runs;
+  most ``kes_max_t`` coefficients, streamed only while no pass runs;
 * at most one pass in flight, ``pass_done`` only with a pass in flight and with
   its tag;
 * load dones only with a LoadRows outstanding and with its tag, write dones only
   with a write outstanding and in command order;
 * ``job_start_o`` lasts one cycle, and ``job_stop_o`` comes only when no command is
-  offered;
+  offered and no successful solve done is given;
 * the two sources of each command port are never active together, and nothing is
   offered while ev_seq is idle;
 * ``job_end_valid_o`` only with no pass in flight, the drain left only with both
@@ -874,6 +885,11 @@ Each module ends with its concurrent assertions:
   work has begun;
 * a recorded status index lies inside the stripe, and the status array is sent at
   most once per job.
+
+The half flip has no assertion in ev_seq, because the enable of the flip is made of
+exactly the terms that such a check would test, so it could never fire. ev_spad
+checks the rule at its own DMA ports instead: ``array_half_i`` holds while a DMA
+access is pending.
 
 Verification
 ------------
@@ -940,13 +956,31 @@ default build only), with seed 1, from random initial state and with assertions 
      - 4,000 random three-layer accesses to the parity buffer through its array
        port, reads checked after the read latency, and the read counter.
 
-``make test-seq`` runs all 17 and passes.
+``make test-seq`` runs these 17 and the stop test below.
 
 The unit testbench does not reach the DELTA, VERIFY, RECOVER and REPAIR programs. Its
 ev_loc, ev_kes and ev_fix ports are tied off (commands always ready, no dones, no
 failing check), and its ev_xform model has no scale, mask or Forney step, so those
-programs are exercised only by the top-level tests of the verification plan. The
-``invalid`` test skips the legal descriptors of the built job types, which it reads
+programs are exercised only by the top-level tests of the verification plan.
+
+The stop around the end of a solve has a small testbench of its own, because the
+top-level tests cannot aim at a single cycle. ``ev_seq_stop_tb`` (``make
+test-seq-stop``, part of ``test-seq``) puts ev_seq at the layout build among
+behavioural neighbours. A load is taken 3 cycles after it is offered and done 6
+cycles later, and the stop pulse cancels the loads still queued. A pass is done 8
+cycles after its handshake, ev_loc answers every command 8 cycles after taking it with
+one new root, and every ev_fix check fails from column 0. The ev_kes model gives a
+successful done 24 cycles after the KES command, unless it has seen ``kes_stop_o``
+before the done cycle, in which case it gives a failed done 4 cycles after the stop.
+A REPAIR and then a VERIFY of (16, 12) with 64-byte shards are each run from reset
+and aborted once in every cycle from dispatch to 6 cycles after the end of the first
+solve (145 and 133 runs). Every run must end ABORTED, no load, write, ev_loc, ev_kes
+or status command may be offered in the ``job_stop_o`` cycle, and each job type must
+have a run that enters ``STOP`` in the cycle of a successful done (cycle 137 of
+REPAIR and 125 of VERIFY). An assertion message fails the run as well, because an
+assertion does not end the simulation.
+
+The ``invalid`` test skips the legal descriptors of the built job types, which it reads
 from ``jobs_built_o``. ``make lint-seq`` runs Verilator
 ``-Wall`` and slang on both builds, through a wrapper that fills the type
 parameters, and passes with the waivers in ``dv/unit/seq/ev_seq_lint.vlt`` (package

@@ -3,7 +3,8 @@
 SEQ_DIR = $(BUILD)/seq
 SEQ_F = rtl/seq/ev_seq.f
 SEQ_RTL = $(shell sed -n 's/^\([^+#].*\.sv\)$$/\1/p' $(SEQ_F))
-SEQ_TB_SRC = $(wildcard dv/unit/seq/*.sv dv/unit/seq/*.svh)
+SEQ_STOP_TB = dv/unit/seq/ev_seq_stop_tb.sv
+SEQ_TB_SRC = $(filter-out $(SEQ_STOP_TB),$(wildcard dv/unit/seq/*.sv dv/unit/seq/*.svh))
 SEQ_MODEL_SRC = $(wildcard dv/model/*.sv dv/model/*.svh)
 SEQ_TIMEOUT = 300
 
@@ -12,7 +13,7 @@ SEQ_TESTS_DEFAULT = directed zero random invalid errors abort reset perf pbuf
 SEQ_TESTS_LAYOUT = directed zero random invalid errors abort reset pbuf
 SEQ_RUNS_DEFAULT = $(addprefix test-seq-default-,$(SEQ_TESTS_DEFAULT))
 SEQ_RUNS_LAYOUT = $(addprefix test-seq-layout-,$(SEQ_TESTS_LAYOUT))
-SEQ_RUNS = $(SEQ_RUNS_DEFAULT) $(SEQ_RUNS_LAYOUT)
+SEQ_RUNS = $(SEQ_RUNS_DEFAULT) $(SEQ_RUNS_LAYOUT) test-seq-stop
 
 .PHONY: lint-seq test-seq $(SEQ_RUNS)
 LINT_TARGETS += lint-seq
@@ -58,3 +59,18 @@ $(SEQ_RUNS_LAYOUT): test-seq-layout-%: $(SEQ_DIR)/layout/ev_seq_tb
 	grep -E 'ERROR|PASS|FAIL|perf:|Assertion' $$log | head -30; \
 	if [ $$status -ne 0 ] || ! grep -q "ev_seq_tb: $*: PASS" $$log; then \
 		echo "test-seq-layout-$*: FAIL (exit $$status)"; exit 1; fi
+
+# Stop swept across the end of a solve, ev_seq at the layout build among behavioural
+# neighbours. An assertion's %Error fails the run too, because it does not stop the model.
+$(SEQ_DIR)/stop/ev_seq_stop_tb: $(SEQ_F) $(SEQ_RTL) $(SEQ_STOP_TB)
+	@mkdir -p $(SEQ_DIR)/stop
+	$(VERILATOR_SIM) --top-module ev_seq_stop_tb --Mdir $(SEQ_DIR)/stop/obj \
+		-o $(abspath $@) -f $(SEQ_F) $(SEQ_STOP_TB) \
+		> $(SEQ_DIR)/stop/build.log 2>&1 || { tail -40 $(SEQ_DIR)/stop/build.log; exit 1; }
+
+test-seq-stop: $(SEQ_DIR)/stop/ev_seq_stop_tb
+	@log=$(SEQ_DIR)/stop/run.log; \
+	timeout $(SEQ_TIMEOUT) $< $(SIM_RUN_FLAGS) > $$log 2>&1; status=$$?; \
+	grep -E 'ERROR|PASS|FAIL|Assertion|%Error|job_stop_o' $$log | head -30; \
+	if [ $$status -ne 0 ] || grep -q '%Error' $$log || ! grep -q 'ev_seq_stop_tb: PASS' $$log; then \
+		echo "test-seq-stop: FAIL (exit $$status)"; exit 1; fi
