@@ -976,9 +976,8 @@ A REPAIR and then a VERIFY of (16, 12) with 64-byte shards are each run from res
 and aborted once in every cycle from dispatch to 6 cycles after the end of the first
 solve (145 and 133 runs). Every run must end ABORTED, no load, write, ev_loc, ev_kes
 or status command may be offered in the ``job_stop_o`` cycle, and each job type must
-have a run that enters ``STOP`` in the cycle of a successful done (cycle 137 of
-REPAIR and 125 of VERIFY). An assertion message fails the run as well, because an
-assertion does not end the simulation.
+have a run that enters ``STOP`` in the cycle of a successful done (the aborts 137
+and 125 cycles after dispatch). Any assertion message fails the run as well.
 
 The ``invalid`` test skips the legal descriptors of the built job types, which it reads
 from ``jobs_built_o``. ``make lint-seq`` runs Verilator

@@ -607,7 +607,7 @@ module ev_seq_engine #(
   // failed solve. The level stays up until that done.
   assign kes_stop_o = (dec_solving || ver_solving) && !run_i;
 
-  // Omega of the failing column, T coefficients, or the top min(T, 256) coefficients of S
+  // Omega of the failing column, T coefficients, or the top min(T, kes_max_t) coefficients of S
   assign coef_start_o = dec_coef_start || ver_coef_start;
   assign coef_col_o = is_verify ? ver_coef_col : dec_coef_col;
   assign coef_base_o = is_verify ? ver_coef_base : '0;

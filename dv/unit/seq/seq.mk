@@ -61,7 +61,7 @@ $(SEQ_RUNS_LAYOUT): test-seq-layout-%: $(SEQ_DIR)/layout/ev_seq_tb
 		echo "test-seq-layout-$*: FAIL (exit $$status)"; exit 1; fi
 
 # Stop swept across the end of a solve, ev_seq at the layout build among behavioural
-# neighbours. An assertion's %Error fails the run too, because it does not stop the model.
+# neighbours. Any %Error line fails the run.
 $(SEQ_DIR)/stop/ev_seq_stop_tb: $(SEQ_F) $(SEQ_RTL) $(SEQ_STOP_TB)
 	@mkdir -p $(SEQ_DIR)/stop
 	$(VERILATOR_SIM) --top-module ev_seq_stop_tb --Mdir $(SEQ_DIR)/stop/obj \
