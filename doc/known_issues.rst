@@ -285,11 +285,6 @@ Weaknesses found by review
        stop around the end of the first solve of a REPAIR and a VERIFY job, which
        ``test-seq-stop`` sweeps with behavioural neighbours. The top-level stop tests
        do not aim at the cycle of a solve's done.
-   * - ``kes_max_t`` above 256
-     - The configuration rule only asks for a power of two. ev_kes solves lg T up to 8,
-       so with ``kes_max_t`` of 512 or more REPAIR validation would accept a T that
-       ev_kes's command check refuses. VERIFY caps its solve at lg T = 8. Both shipped
-       builds use 256, and no build above 256 has been tried.
    * - Formal proofs in CI
      - Every task of ``make formal`` runs in ``make formal-ci``, and only ``bmc_q2_r4``
        is bounded shorter there (36 cycles, the depth of ``cover_q2_r4``, instead of

@@ -167,7 +167,7 @@ One struct, ``ev_pkg::ev_cfg_t``, sets every size. Two builds are shipped.
    * - ``kes_max_t``
      - 256
      - 256
-     - a power of two
+     - a power of two, at most 256
    * - AXI data, address, ID
      - 512, 64, 6
      - 512, 64, 6

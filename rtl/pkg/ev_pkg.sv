@@ -120,7 +120,8 @@ package ev_pkg;
         (cfg.pbuf_symbols <= cfg.half_symbols) &&
         (cfg.pbuf_symbols >= cfg.half_symbols / 2) &&
         (cfg.pbuf_symbols >= (2 * cfg.lanes) << (cfg.lg_n_max - 1)) &&
-        (cfg.kes_max_t >= 1) && ((cfg.kes_max_t & (cfg.kes_max_t - 1)) == 0) &&
+        (cfg.kes_max_t >= 1) && (cfg.kes_max_t <= 256) &&
+        ((cfg.kes_max_t & (cfg.kes_max_t - 1)) == 0) &&
         (cfg.axi_data_width == 512) && (cfg.num_queues == NumQueues);
   endfunction
 
