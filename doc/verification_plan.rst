@@ -1461,7 +1461,7 @@ flight, so its ready is low in the cycle of ``pass_done_valid`` and in the first
 after reset, and ``seq.mk`` binds the route checker into both of its builds. With the
 checker bound and the earlier stand-in, which took a new pass in the cycle that the
 previous one ended, ``test-seq-default-directed`` failed on ``xform_one_pass_a``, so
-the checker is live there. ``make test-seq`` passes all 17 tests. The ev_wdma unit stop
+the checker is live there. ``make test-seq`` passes all 18 tests. The ev_wdma unit stop
 test has four rounds that stop with data writes still queued, send no status command
 and keep completion records running. It fails unless the checker's watch starts and a
 record is answered after the acknowledgement.
