@@ -29,6 +29,8 @@ TB_MODEL_SRC = dv/model/ev_model_pkg.sv
 TB_IF_SRC = dv/tb/ev_tb_ctrl_if.sv dv/tb/ev_axi_if.sv dv/tb/ev_axil_if.sv
 TB_PKG_SRC = $(wildcard dv/tb/*.svh dv/model/*.svh) dv/tb/ev_tb_pkg.sv $(TB_MODEL_SRC)
 TB_SWEEP_PKG = dv/tb/ev_tb_sweep_pkg.sv
+# Checks across units, bound into ev_top by every engine build, the sweep points included
+TB_TOP_CHECKS = dv/tb/ev_top_rows_check.sv
 TB_RTL_SRC = $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f' 2>/dev/null)
 
 TB_TESTS = encode_perf encode_4096 encode_shapes encode_random unaligned_page half_rate \
@@ -72,7 +74,7 @@ tb-selftest: $(TB_DIR)/selftest/tb_selftest
 # is nothing to test, which is a failure. Every test but recover_perf runs on the
 # one build in top, which also carries the coverage instrumentation.
 TB_TOP_SRC = -f $(TB_TOP_FILELIST) $(TB_MODEL_SRC) $(TB_IF_SRC) dv/tb/ev_tb_pkg.sv $(TB_SWEEP_PKG) \
-	dv/tb/tb_top.sv $(COV_POINTS) $(FORMAL_BIND)
+	dv/tb/tb_top.sv $(TB_TOP_CHECKS) $(COV_POINTS) $(FORMAL_BIND)
 $(TB_DIR)/top/tb_top: TB_THREADS = 1
 
 # tb-test-recover_perf simulates 6.1 million cycles, more than every other test
@@ -99,7 +101,7 @@ $(addprefix tb-test-,$(TB_PERF_TESTS)): COV_RUN_FLAGS =
 # Verilator makes as many files as the first -j says, so the group count is given here
 $(TB_DIR)/top/tb_top $(TB_DIR)/perf/tb_top: SIM_GROUPS = --output-groups $(TB_BUILD_JOBS)
 $(TB_DIR)/top/tb_top $(TB_DIR)/perf/tb_top: $(TB_PKG_SRC) $(TB_IF_SRC) $(TB_SWEEP_PKG) dv/tb/tb_top.sv \
-		$(TB_RTL_SRC) $(COV_POINTS) dv/cov/cov.vlt $(FORMAL_BIND)
+		$(TB_RTL_SRC) $(TB_TOP_CHECKS) $(COV_POINTS) dv/cov/cov.vlt $(FORMAL_BIND)
 	@test -f $(TB_TOP_FILELIST) || { echo "tb: $(TB_TOP_FILELIST) is missing, ev_top cannot be built"; exit 1; }
 	@mkdir -p $(@D)
 	$(VERILATOR_SIM) $(TB_FLAGS) --threads $(TB_THREADS) --build-jobs $(TB_BUILD_JOBS) \
@@ -170,7 +172,8 @@ sweep-ci: $(addprefix sweep-,$(call sweep_runs,$(SWEEP_CI_POINTS)))
 # A build that fails leaves no binary, and its runs record the failure
 $(SWEEP_DIR)/%/tb_top: JOBS = $(SWEEP_BUILD_JOBS)
 $(SWEEP_DIR)/%/tb_top: SIM_GROUPS =
-$(SWEEP_DIR)/%/tb_top: $(TB_PKG_SRC) $(TB_IF_SRC) $(TB_SWEEP_PKG) dv/tb/tb_top.sv $(TB_RTL_SRC)
+$(SWEEP_DIR)/%/tb_top: $(TB_PKG_SRC) $(TB_IF_SRC) $(TB_SWEEP_PKG) dv/tb/tb_top.sv $(TB_RTL_SRC) \
+		$(TB_TOP_CHECKS)
 	@mkdir -p $(@D)
 	@rm -f $@
 	@if [ ! -f $(TB_TOP_FILELIST) ]; then \
@@ -179,7 +182,7 @@ $(SWEEP_DIR)/%/tb_top: $(TB_PKG_SRC) $(TB_IF_SRC) $(TB_SWEEP_PKG) dv/tb/tb_top.s
 		-DEV_SWEEP_M=$(call sweep_field,$*,m,1) -DEV_SWEEP_LANES=$(call sweep_field,$*,l,2) \
 		-DEV_SWEEP_LG_N=$(call sweep_field,$*,g,3) -o $(abspath $@) -f $(TB_TOP_FILELIST) \
 		$(TB_MODEL_SRC) $(TB_IF_SRC) dv/tb/ev_tb_pkg.sv $(TB_SWEEP_PKG) dv/tb/tb_top.sv \
-		> $(@D)/build.log 2>&1; then \
+		$(TB_TOP_CHECKS) > $(@D)/build.log 2>&1; then \
 		rm -f $@; echo "sweep $*: build failed (log $(@D)/build.log)"; \
 	fi
 
