@@ -90,7 +90,8 @@ part is not built yet.
      - high
      - The DMA never writes rows in B, and refill and write-out touch disjoint rows.
      - ``tb-test-recover_refill`` (slow reads and writes), ``tb-test-recover_perf``,
-       and the disjoint-rows assertion in ev_spad
+       and the disjoint-rows assertions of ``ev_top_rows_check``, bound into ev_top
+       (mutant rows 77 and 78)
    * - R10
      - The bank map works only at 16 lanes; at 4, 8 and 32 lanes accesses collide.
      - high

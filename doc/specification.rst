@@ -245,8 +245,12 @@ These rules hold for the decode jobs:
   at its read mux from the bad-row bitmap, so a tile prefetched before B grew is still
   decoded correctly.
 * The refill of a half and the write-out of its corrected rows touch disjoint rows,
-  because loads skip rows in B and the write-out reads only rows in B. An assertion in
-  ev_spad holds this.
+  because loads skip rows in B and the write-out reads only rows in B. ev_spad cannot
+  see B, so the check sits in ``ev_top_rows_check``, which the top-level testbench binds
+  into ev_top at every configuration. In a decode job it asserts that every scratchpad write of ev_rdma lands
+  in a row outside B and every scratchpad read of ev_wdma is of a row in B, with B as
+  the bitmap holds it in that cycle, and that no write-out reads a row that the refill
+  has written since its half left the array.
 * When a REPAIR solve grows B, the root search and the locator rebuild run in ev_loc's
   own store, so neither scratchpad half is touched. The other half may hold the
   prefetched next tile or corrected rows not yet written out, and the failed tile is
