@@ -375,7 +375,8 @@ Queue registers
      - ``INDEX``
      - 0
      - Slot after the last descriptor that software has made ready. Bits at and
-       above ``LG_ENTRIES`` are ignored on write and read as zero.
+       above ``LG_ENTRIES`` are ignored on write and read as zero. Software only
+       moves it forward (see Descriptor rings).
    * - ``Q_HEAD``
      - 15:0
      - ``INDEX``
@@ -505,12 +506,28 @@ Clearing ``Q_CTRL.ENABLE`` pauses the queue. Its buffered descriptor is dropped,
 job of the queue that is already running finishes normally, and the descriptors from
 the head onward stay in the ring.
 
+Submitted descriptors cannot be taken back by moving ``Q_TAIL`` backward, because the
+engine may already hold the descriptor at ``Q_HEAD`` in its buffer and may dispatch it
+at any time. Such a write still has a defined outcome. A tail written back to equal
+the head makes the ring empty, and nothing more is dispatched, but the buffered
+descriptor is kept. Once the tail moves past the head again, that descriptor runs as
+it was fetched, even if software has since rewritten the slot, and the slot is not
+read again. For example, with head 1, tail 2 and slot 1 buffered, a write of 1 to
+``Q_TAIL`` stops the queue at head 1. If software then writes a new descriptor into
+slot 1 and writes 2 to ``Q_TAIL``, the old descriptor of slot 1 runs. A write that
+lands in the cycle that the head descriptor is dispatched does not stop that dispatch,
+so the head then steps past the tail and the ring looks full. Any other backward value
+is a new tail like any other, and the ring then holds (tail - head) mod 2^LG_ENTRIES
+descriptors. The way to withdraw submitted descriptors is to clear ``Q_CTRL.ENABLE``,
+which drops the buffered descriptor, read ``Q_HEAD``, then rewrite the slots and the
+tail before enabling the queue again.
+
 Scheduling
 ----------
 
-A queue is a candidate when it is enabled and its descriptor buffer entry is full,
-with either a descriptor or a fetch error. The scheduler dispatches when all of
-these hold:
+A queue is a candidate when it is enabled, its ring is not empty and its descriptor
+buffer entry is full, with either a descriptor or a fetch error. The scheduler
+dispatches when all of these hold:
 
 * ``CTRL.ENABLE`` is 1 and ``STATUS.HALTED`` is 0;
 * the previous job has ended and its record has been formed, and no FETCH_ERROR

@@ -322,7 +322,9 @@ module ev_csr_queue #(
   end
 
   assign read_data_o = read_data_q;
-  assign candidate_o = enable_q && entry_valid_q;
+  // A tail written back to the head leaves the prefetched entry in place. It waits,
+  // unchanged, until the tail moves past the head again.
+  assign candidate_o = enable_q && entry_valid_q && (head_q != tail_q);
   assign entry_o = {
     {($bits(fetch_rsp_desc_i.reserved) - 1) {1'b0}}, entry_reserved_q, entry_body_q
   };

@@ -11,9 +11,6 @@ CSR_TIMEOUT = 600
 CSR_TESTS = regs rings cq_full overlap wrr abort abort_grant fetch_error write_errors coalescing hold reset random \
 	tail_rewind halt_clear
 CSR_TEST_RUNS = $(addprefix csr-test-,$(CSR_TESTS))
-# tail_rewind trips an assertion. It runs on past it to its own end, because a stopped
-# run leaves an empty coverage file, which fails make coverage.
-CSR_RUN_FLAGS_tail_rewind = +verilator+error+limit+100
 
 .PHONY: csr-test csr-regs-check csr-lint csr-elab $(CSR_TEST_RUNS)
 TEST_TARGETS += csr-test csr-regs-check

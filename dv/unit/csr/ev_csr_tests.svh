@@ -846,9 +846,15 @@ class ev_csr_tests;
   endtask
 
   // A tail written back to the head empties the ring, even while the head slot is
-  // prefetched. Nothing more may be dispatched and the head must stay at the tail.
+  // prefetched. Nothing more may be dispatched and the head must stay at the tail. The
+  // entry is kept, so once the tail passes the slot again the descriptor runs as it was
+  // fetched, not as the slot now reads.
   task automatic test_tail_rewind();
     bit [31:0] value;
+    ev_csr_sw::expect_t taken_back;
+    ev_pkg::desc_t fetched;
+    int unsigned fetches_before;
+    longint unsigned slot_addr = 64'h0000_0002_0000_0000 + 64;
     knobs.job_length_min = 400;
     knobs.job_length_max = 400;
     sw.setup_cq(64'h0000_0001_0000_0000, 4);
@@ -857,9 +863,11 @@ class ev_csr_tests;
     sw.submit(0, 2);
     sw.wait_queue_status(0, QStatusRunningBit, 1);
     sw.wait_queue_status(0, QStatusPrefetchedBit, 1);
+    fetched = mem.read_desc(slot_addr);
+    fetches_before = rdma.fetches;
 
     // take the second descriptor back
-    sw.expected[0].pop_back();
+    taken_back = sw.expected[0].pop_back();
     sw.queue_tail[0] = 1;
     sw.ring_doorbell(0);
     sw.drain();
@@ -870,6 +878,27 @@ class ev_csr_tests;
     if (sb.jobs.size() != 1)
       ev_tb_log::error("tail_rewind", $sformatf("%0d jobs from a ring that held one", sb.jobs.size()
                        ));
+    sw.read_queue_status(0, value);
+    if (!value[QStatusPrefetchedBit])
+      ev_tb_log::error("tail_rewind", "prefetched entry dropped by the tail write");
+
+    // new descriptor in the slot, then the tail past it again
+    sw.submit(0, 1, 0);
+    void'(sw.expected[0].pop_back());
+    sw.expected[0].push_back(taken_back);
+    sw.ring_doorbell(0);
+    sw.drain();
+
+    if (sb.jobs.size() != 2)
+      ev_tb_log::error("tail_rewind", $sformatf("%0d jobs, expected 2", sb.jobs.size()));
+    else if (sb.jobs[1].job.desc != ev_csr_scoreboard::compress(fetched))
+      ev_tb_log::error("tail_rewind", $sformatf(
+                       "slot 1 ran tag %0h, fetched tag %0h", sb.jobs[1].job.desc.tag, fetched.tag
+                       ));
+    if (rdma.fetches != fetches_before)
+      ev_tb_log::error("tail_rewind", $sformatf(
+                       "%0d fetches after the rewind", rdma.fetches - fetches_before));
+    check_idle_pointers();
     knobs.job_length_min = 4;
     knobs.job_length_max = 60;
   endtask
