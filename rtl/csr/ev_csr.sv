@@ -145,6 +145,7 @@ module ev_csr #(
   logic cq_config_open;
   logic write_ctrl;
   logic write_status;
+  logic halt_clear;
   logic write_cq_base_lo;
   logic write_cq_base_hi;
   logic write_cq_size;
@@ -185,6 +186,7 @@ module ev_csr #(
 
   assign write_ctrl = write_valid && (32'(write_addr) == RegCtrl);
   assign write_status = write_valid && (32'(write_addr) == RegStatus);
+  assign halt_clear = write_status && write_data[StatusHaltedBit];
   assign write_cq_base_lo = write_valid && (32'(write_addr) == RegCqBaseLo) && cq_config_open;
   assign write_cq_base_hi = write_valid && (32'(write_addr) == RegCqBaseHi) && cq_config_open;
   assign write_cq_size = write_valid && (32'(write_addr) == RegCqSize) && cq_config_open;
@@ -193,7 +195,7 @@ module ev_csr #(
   assign lg_written = (write_data[SizeLgEntriesShift+:SizeLgEntriesWidth] == '0) ?
       lg_t'(LgEntriesMin) : write_data[SizeLgEntriesShift+:SizeLgEntriesWidth];
 
-  // Global registers; a halt in the cycle of its clear stays set
+  // Global registers. A halt in the cycle of a clear stays set and loads its own cause.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_enable_q <= 1'b0;
@@ -207,7 +209,7 @@ module ev_csr #(
     end else begin
       if (write_ctrl) ctrl_enable_q <= write_data[CtrlEnableBit];
 
-      if (write_status && write_data[StatusHaltedBit]) begin
+      if (halt_clear) begin
         halted_q <= 1'b0;
         error_cause_q <= '0;
         error_queue_q <= '0;
@@ -215,7 +217,7 @@ module ev_csr #(
       end
       if (halt) begin
         halted_q <= 1'b1;
-        if (!halted_q) begin
+        if (!halted_q || halt_clear) begin
           error_cause_q <= halt_cause;
           error_queue_q <= halt_queue;
           error_ring_index_q <= halt_ring_index;
