@@ -36,7 +36,9 @@ module ev_csr_coal (
   assign expired = (timeout_i != '0) && (elapsed_q >= timeout_i);
   assign raise = (pending_q != '0) && ((pending_q >= threshold) || expired || flush_i);
 
-  // A completion in the cycle of a raise counts toward the next interrupt
+  // A completion in the cycle of a raise counts toward the next interrupt. The timer also
+  // runs while TIMEOUT is 0 and stops at its ceiling, so a TIMEOUT written later is
+  // compared with the time since the first completion and never with a wrapped count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
@@ -48,7 +50,7 @@ module ev_csr_coal (
       end else begin
         if (completion_i) pending_q <= pending_q + 1'b1;
         if (pending_q == '0) elapsed_q <= '0;
-        else if (tick_i && !expired) elapsed_q <= elapsed_q + 1'b1;
+        else if (tick_i && !expired && elapsed_q != '1) elapsed_q <= elapsed_q + 1'b1;
       end
     end
   end

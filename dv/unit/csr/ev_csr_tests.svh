@@ -684,6 +684,24 @@ class ev_csr_tests;
       host.write_ok(ev_csr_sw::qreg(1, QRegIrqStatus), 1 << IrqCompletionBit);
     end
 
+    // with TIMEOUT at 0 the timer stops at its ceiling, so a later TIMEOUT of 0xFFFF expires
+    host.write_ok(ev_csr_sw::qreg(1, QRegCoal), 200);
+    begin
+      int unsigned records_before = sb.records.size();
+      sw.submit(1, 1);
+      `EV_WAIT("record of q1", knobs.job_limit(), sb.records.size() == records_before + 1)
+      `EV_WAIT("record response of q1", knobs.job_limit(),
+               sb.records[records_before].response_cycle != 0)
+    end
+    host.wait_cycles(CoalTickCycles * (1 << QCoalTimeoutWidth) + 64);
+    if (vif.irq[1]) ev_tb_log::error("coal", "raised by the timer with TIMEOUT 0");
+    expect_read(ev_csr_sw::qreg(1, QRegPending), 1, "Q_PENDING with TIMEOUT 0");
+    host.write_ok(ev_csr_sw::qreg(1, QRegCoal), (32'hFFFF << QCoalTimeoutShift) | 200);
+    host.wait_cycles(4);
+    if (!vif.irq[1]) ev_tb_log::error("coal", "timer past its ceiling did not expire");
+    sw.drain();
+    host.write_ok(ev_csr_sw::qreg(1, QRegIrqStatus), 1 << IrqCompletionBit);
+
     // flush raises every queue with a pending completion
     host.write_ok(ev_csr_sw::qreg(2, QRegCoal), 200);
     host.write_ok(ev_csr_sw::qreg(3, QRegCoal), 200);
