@@ -124,34 +124,7 @@ Features not built
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``csr-test-tail_rewind``
-     - A queue is a candidate whenever its descriptor buffer entry is full, so a
-       ``Q_TAIL`` write that makes the ring empty (tail equal to head) while the head
-       slot is prefetched does not stop its dispatch. The head then steps one past the
-       tail, the ring reads as holding 2^LG_ENTRIES - 1 descriptors, and the engine
-       fetches and runs the old slots after it. The test (8-slot ring, two
-       descriptors, tail written back to 1 while slot 1 is prefetched) trips
-       ``not_past_tail_a`` in ev_csr_queue. Its target runs on past the assertion and
-       sees four jobs and the head at 4 after 1,000 cycles, against one job and the head
-       at 1. The host
-       interface does not list the ring state among the candidate conditions, so
-       either it or ev_csr must change. The ring proofs do not see this, because
-       their host only moves the tail forward.
-   * - ``csr-test-halt_clear``
-     - ev_csr loads ``ERROR`` only when ``STATUS.HALTED`` was clear in the cycle
-       before, and the W1C of ``HALTED`` clears ``ERROR``. A halt in the very cycle of
-       that W1C therefore keeps ``HALTED`` set, as a set wins over a clear, but leaves
-       ``ERROR`` at 0, so software sees a halt with no cause. It takes a second failure
-       while the first is being cleared, for example the record of the job that ran
-       beside a failed record failing too. The test fails both records of a round into
-       one slot and moves the clear across the second response. At the offset that
-       meets it, it reads ``STATUS`` 0x2 and ``ERROR`` 0, against cause 2.
+No test fails on the design as it stands.
 
 Missed or reduced figures
 -------------------------

@@ -64,6 +64,14 @@ queue does not ask for a fetch in that cycle. The response carries the queue num
 and fills that queue's entry, unless the queue has been disabled or aborted since
 the request, in which case a discard flag set at that moment drops it.
 
+A queue is a candidate for the scheduler while it is enabled, its buffer entry is
+full and its head differs from its tail. The last term only matters when software
+writes the tail back to the head while the head slot is buffered. We keep the entry
+then, so it waits, unchanged, until the tail moves on, and it runs as it was
+fetched, which is the outcome that the host interface chapter gives for that write.
+The head and tail compare is the one that ``runnable_o`` already uses, a 15-bit
+compare of two registers in front of the arbiter.
+
 The descriptor entry keeps bytes 0x00 to 0x27 of the descriptor and one flag that
 says whether any reserved byte (0x28 to 0x3F) was nonzero. On dispatch the flag is
 placed in bit 0 of the reserved field, so ev_seq's validation gives the same answer
@@ -125,6 +133,11 @@ the queue halt and the global halt ahead of the next dispatch. A record error ca
 still meet a job that is already running: that job ends normally and its record
 takes the slot that the failed record released.
 
+A halt loads ``ERROR`` (cause, queue and ring index) when ``STATUS.HALTED`` is clear
+or is being cleared by a W1C in the same cycle. The set wins over the clear, so a
+second failure that meets the clear of the first leaves ``HALTED`` set with its own
+cause. Otherwise the first cause is kept until software clears it.
+
 A queue is ``RUNNING`` from its dispatch until its record's response, on either
 side, and an abort is acknowledged only when its queue is neither running nor
 fetching, which gives the ordering that the interface promises. Two queues can be
@@ -134,6 +147,13 @@ The weighted round-robin keeps the last queue g and its credit c. A rotate and
 find-first over the eight candidate bits, starting after g, gives the next queue,
 and the weight of the chosen queue loads the credit. It is one cycle of logic
 on eight bits.
+
+Each ``ev_csr_coal`` counts the completions of its queue and, from the first of
+them, the ticks of the divide-by-16 time base. The timer also runs while ``TIMEOUT``
+is 0, and it stops at its ceiling of 2^16 - 1 ticks rather than wrapping. A
+``TIMEOUT`` written while completions are pending is therefore compared with the
+time since the first of them, and a value at or below it raises the interrupt at
+once. A raise, by count, timer or flush, starts both again.
 
 Ports
 -----
@@ -218,8 +238,8 @@ so that they stay readable. They cover:
 * a fetch response only for a queue with a fetch outstanding, for the slot at its
   head, and at most one fetch per queue;
 * an aborting queue always disabled, with any fetch in flight marked for discard;
-* head, tail, ``CQ_PROD`` and ``CQ_CONS`` within their rings, and the head never
-  stepping past the tail;
+* head, tail, ``CQ_PROD`` and ``CQ_CONS`` within their rings, and no dispatch while
+  the head equals the tail;
 * a dispatch only from a full buffer entry, only with a free completion slot (two
   while a record is outstanding), never beside a fetch-error record or a record
   that raises the global halt, and at most two queues running;
@@ -256,11 +276,12 @@ first cycle after it, a long random mix with aborts and enable changes, aborts
 written around the cycle of their queue's fetch grant (``abort_grant``), and a tail
 written back to the head while the head slot is prefetched (``tail_rewind``), and a
 record error in the cycle that software clears the halt before it (``halt_clear``).
-Each runs as its own ``csr-test-<name>`` target on a fixed seed. ``tail_rewind`` and
-``halt_clear`` fail on the current design (the prefetched descriptor is still
-dispatched and the head passes the tail, and ``ERROR`` reads 0 under a set
-``HALTED``). Both are in the known-failures list, so their targets report the failure
-without failing.
+Each runs as its own ``csr-test-<name>`` target on a fixed seed. ``tail_rewind``
+also checks that the kept entry runs as it was fetched once the tail passes it
+again, with a new descriptor in the slot by then and no second fetch of it.
+``coalescing`` also leaves a completion pending for 2^16 ticks with ``TIMEOUT`` at 0
+and checks that a later ``TIMEOUT`` of 0xFFFF raises at once, which it does not if
+the timer wraps.
 
 A second test (``csr-regs-check``) builds a small C program against
 ``sw/ev_regs.h`` and a small SV program against ``ev_csr_regs_pkg`` and ``ev_pkg``.
