@@ -684,6 +684,24 @@ class ev_csr_tests;
       host.write_ok(ev_csr_sw::qreg(1, QRegIrqStatus), 1 << IrqCompletionBit);
     end
 
+    // with TIMEOUT at 0 the timer stops at its ceiling, so a later TIMEOUT of 0xFFFF expires
+    host.write_ok(ev_csr_sw::qreg(1, QRegCoal), 200);
+    begin
+      int unsigned records_before = sb.records.size();
+      sw.submit(1, 1);
+      `EV_WAIT("record of q1", knobs.job_limit(), sb.records.size() == records_before + 1)
+      `EV_WAIT("record response of q1", knobs.job_limit(),
+               sb.records[records_before].response_cycle != 0)
+    end
+    host.wait_cycles(CoalTickCycles * (1 << QCoalTimeoutWidth) + 64);
+    if (vif.irq[1]) ev_tb_log::error("coal", "raised by the timer with TIMEOUT 0");
+    expect_read(ev_csr_sw::qreg(1, QRegPending), 1, "Q_PENDING with TIMEOUT 0");
+    host.write_ok(ev_csr_sw::qreg(1, QRegCoal), (32'hFFFF << QCoalTimeoutShift) | 200);
+    host.wait_cycles(4);
+    if (!vif.irq[1]) ev_tb_log::error("coal", "timer past its ceiling did not expire");
+    sw.drain();
+    host.write_ok(ev_csr_sw::qreg(1, QRegIrqStatus), 1 << IrqCompletionBit);
+
     // flush raises every queue with a pending completion
     host.write_ok(ev_csr_sw::qreg(2, QRegCoal), 200);
     host.write_ok(ev_csr_sw::qreg(3, QRegCoal), 200);
@@ -846,9 +864,15 @@ class ev_csr_tests;
   endtask
 
   // A tail written back to the head empties the ring, even while the head slot is
-  // prefetched. Nothing more may be dispatched and the head must stay at the tail.
+  // prefetched. Nothing more may be dispatched and the head must stay at the tail. The
+  // entry is kept, so once the tail passes the slot again the descriptor runs as it was
+  // fetched, not as the slot now reads.
   task automatic test_tail_rewind();
     bit [31:0] value;
+    ev_csr_sw::expect_t taken_back;
+    ev_pkg::desc_t fetched;
+    int unsigned fetches_before;
+    longint unsigned slot_addr = 64'h0000_0002_0000_0000 + 64;
     knobs.job_length_min = 400;
     knobs.job_length_max = 400;
     sw.setup_cq(64'h0000_0001_0000_0000, 4);
@@ -857,9 +881,11 @@ class ev_csr_tests;
     sw.submit(0, 2);
     sw.wait_queue_status(0, QStatusRunningBit, 1);
     sw.wait_queue_status(0, QStatusPrefetchedBit, 1);
+    fetched = mem.read_desc(slot_addr);
+    fetches_before = rdma.fetches;
 
     // take the second descriptor back
-    sw.expected[0].pop_back();
+    taken_back = sw.expected[0].pop_back();
     sw.queue_tail[0] = 1;
     sw.ring_doorbell(0);
     sw.drain();
@@ -870,6 +896,27 @@ class ev_csr_tests;
     if (sb.jobs.size() != 1)
       ev_tb_log::error("tail_rewind", $sformatf("%0d jobs from a ring that held one", sb.jobs.size()
                        ));
+    sw.read_queue_status(0, value);
+    if (!value[QStatusPrefetchedBit])
+      ev_tb_log::error("tail_rewind", "prefetched entry dropped by the tail write");
+
+    // new descriptor in the slot, then the tail past it again
+    sw.submit(0, 1, 0);
+    void'(sw.expected[0].pop_back());
+    sw.expected[0].push_back(taken_back);
+    sw.ring_doorbell(0);
+    sw.drain();
+
+    if (sb.jobs.size() != 2)
+      ev_tb_log::error("tail_rewind", $sformatf("%0d jobs, expected 2", sb.jobs.size()));
+    else if (sb.jobs[1].job.desc != ev_csr_scoreboard::compress(fetched))
+      ev_tb_log::error("tail_rewind", $sformatf(
+                       "slot 1 ran tag %0h, fetched tag %0h", sb.jobs[1].job.desc.tag, fetched.tag
+                       ));
+    if (rdma.fetches != fetches_before)
+      ev_tb_log::error("tail_rewind", $sformatf(
+                       "%0d fetches after the rewind", rdma.fetches - fetches_before));
+    check_idle_pointers();
     knobs.job_length_min = 4;
     knobs.job_length_max = 60;
   endtask
