@@ -121,6 +121,14 @@ Checks made on every job
 * INVALID and FETCH_ERROR jobs move no data (an INVALID RECOVER or REPAIR with too
   many erasures reads only its pointer list) and have every other record field zero,
   with the error index 0xFFFF.
+* In RECOVER and REPAIR the refill and the write-out touch disjoint rows.
+  ``ev_top_rows_check``, bound into ev_top in every engine and sweep build, fails a
+  scratchpad write of ev_rdma to a row in B (a row that ev_loc marks while the half
+  is away from the array is let through for that half, because the reload after the
+  solve discards it), a write-out read of a row not in B, a write-out read of a row
+  that the refill has written since the half left the array, and a scratchpad
+  write-out command without ``only_bad``. Mutant rows 81 and 82 show the first two
+  firing. No fault has shown the last two firing.
 
 Tests
 -----
