@@ -407,6 +407,20 @@ Weaknesses found by review
        four-state simulation the pass done toward ev_loc and ev_kes is X until the
        first pass ends. With the clock running through reset they are loaded before
        reset ends.
+   * - A tail written back to the head
+     - The host interface (Descriptor rings) defines a ``Q_TAIL`` written back to
+       ``Q_HEAD``: nothing more is dispatched and the buffered descriptor is kept.
+       A write that lands in the cycle that the head descriptor is dispatched cannot
+       stop that dispatch, because the candidate is registered, so the head steps past
+       the tail and the ring looks full. No test reaches that cycle, and the ring
+       proofs only move the tail forward. ``csr-test-tail_rewind`` checks the defined
+       outcome, and mutant row 83 shows ``not_past_tail_a`` firing on the old rule.
+   * - Refill and write-out rows
+     - ``ev_top_rows_check`` lets a refill write a row of B through when ev_loc marked
+       the row while that half was away from the array, so a refill fault that writes
+       such a row is not seen by it. Its write-out checks against rows written by the
+       refill and against a write-out command without ``only_bad`` have not been seen
+       to fire on a planted fault.
    * - Assertions that restate their logic
      - About twenty assertions of ev_csr, ev_rdma, ev_wdma and ev_fifo restate the
        logic that they check (a count of a vector no wider than its limit, a ready that
