@@ -1300,6 +1300,17 @@ synthesized before keep their netlist, so the flow starts at the floorplan.
      - 0
      - 0
      - PASS
+   * - ``rdma_align``
+     - 16,019
+     - 0
+     - 44.7 %
+     - 239
+     - 37
+     - 798
+     - 36
+     - 0
+     - 0
+     - PASS
    * - ``xform``
      - 22,798
      - 0
@@ -1312,8 +1323,9 @@ synthesized before keep their netlist, so the flow starts at the floorplan.
      - 0
      - FAIL
 
-Slack is in ps. ``twid`` ran on ``b0e5b16``, and ``fix``, ``loc_forney``, ``loc_deriv`` and
-``loc_scale_table`` on ``888b4e9``, whose ev_fix and ev_loc are the RTL of the current tree. The die of ``twid`` is 43 um square, and the detailed router needed seven
+Slack is in ps. ``twid`` ran on ``b0e5b16``, ``fix``, ``loc_forney``, ``loc_deriv`` and
+``loc_scale_table`` on ``888b4e9``, whose ev_fix and ev_loc are the RTL of the current
+tree, and ``rdma_align`` on ``6856268``, whose ev_rdma_align is unchanged since. The die of ``twid`` is 43 um square, and the detailed router needed seven
 iterations to go from 2,109 violations to none, 45 minutes of the 68. Its worst setup path runs from the request input ``twid_req_i``, which
 now arrives at 55 % of the cycle (50 % on ``6c7f056``, where the part had +1,614 ps),
 into ``point_q``. Register to register it has +1,786 ps.
@@ -1337,6 +1349,12 @@ the tree and not through its parent. This concerns the six parts with nested par
 (``top``, ``xform``, ``rdma``, ``wdma``, ``loc`` and ``kes``), of which only ``xform``
 had run. The netlist of ``xform`` now lacks only that port, and the part has not been
 laid out again.
+
+On ``6856268`` ``make pnr-part-rdma_align`` passed in 95 minutes, beside ``rdma_ret`` and
+helper builds that kept the load at 10 to 20. It is the first part laid out since the
+flops at the cuts went in. Its detailed router went from 3,452 violations to 682, 388,
+7 and none in five iterations. The worst setup path at the slow corner (+239 ps) starts
+at an input port, and register to register the part has +1,042 ps.
 
 Earlier runs, on older RTL and under the 50 % cut budget: ``make pnr-part-twid`` passed
 every check on ``6c7f056`` (4,932 cells, 39 % utilization, +1,614 ps WC setup, +50 ps BC
