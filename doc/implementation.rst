@@ -1602,7 +1602,7 @@ next CI log therefore shows where the time went.
 What has not been run
 ---------------------
 
-* Of the 23 layout parts five have been routed (see Routed parts), and ``make pnr`` has
+* Of the 23 layout parts six have been routed (see Routed parts), and ``make pnr`` has
   not been run as a whole.
 * The parts are not assembled into one layout, and the budgets between them are the
   SDC's port budgets, not figures from a placed neighbour.

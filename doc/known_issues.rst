@@ -15,14 +15,15 @@ Features not built
    * - Item
      - Reason and effect
    * - Layout (``make pnr``)
-     - Five of the 23 parts are routed and pass every check (see the implementation
+     - Six of the 23 parts are routed and pass every check (see the implementation
        notes, Routed parts): ``make pnr-part-twid`` on ``b0e5b16`` (4,932 cells,
        +921 ps WC setup, +50 ps BC hold), and ``make pnr-part-fix`` (11,805 cells,
        +722 ps WC setup, +35 ps WC hold), ``make pnr-part-loc_forney`` (12,594
        cells, +604 ps WC setup, +31 ps BC hold), ``make pnr-part-loc_deriv`` (10,767
        cells, +543 ps WC setup, +29 ps BC hold) and ``make pnr-part-loc_scale_table``
-       (13,150 cells, +440 ps WC setup, +51 ps BC hold) on ``888b4e9``, each with no DRC
-       violation and no unrouted net. Each part takes two hours or more on the loaded
+       (13,150 cells, +440 ps WC setup, +51 ps BC hold) on ``888b4e9``, and
+       ``make pnr-part-rdma_align`` (16,019 cells, +239 ps WC setup, +36 ps BC hold) on
+       ``6856268``, each with no DRC violation and no unrouted net. Each part takes two hours or more on the loaded
        machine, two at a time. ``xform_transpose`` stopped in macro placement (MPL-0065,
        its cells did not fit a 118 um core at 30 %). At 20 % from the flow
        configuration it got through placement and clock tree synthesis, but its detailed
@@ -37,8 +38,8 @@ Features not built
        because clock tree synthesis skipped a clock net that the part passed on to the
        transposer through a port buffer. The partition no longer passes a clock to a
        nested part, and ``xform`` has not run again (see the implementation notes,
-       Routed parts). The other 16 parts have not been started. Those include the
-       seven parts whose paths through the part were registered after ``888b4e9``, and
+       Routed parts). ``rdma_ret`` ran beside ``rdma_align`` (see below), and the other 14 parts have not been started. Those include
+       the parts whose paths through the part were registered after ``888b4e9``, and
        the parts with macros apart from ``xform_transpose``. ``make pnr`` has not run as a whole and the parts are not assembled. The eight
        parts that failed on ``b0e5b16`` on paths through the part, ``seq`` among
        them, now meet setup after synthesis (see Paths through a part). Every part synthesized on ``b0e5b16`` is
