@@ -1311,6 +1311,17 @@ synthesized before keep their netlist, so the flow starts at the floorplan.
      - 0
      - 0
      - PASS
+   * - ``rdma_ret``
+     - 21,403
+     - 0
+     - 33.9 %
+     - 401
+     - 47
+     - 863
+     - 38
+     - 0
+     - 0
+     - PASS
    * - ``xform``
      - 22,798
      - 0
@@ -1325,7 +1336,8 @@ synthesized before keep their netlist, so the flow starts at the floorplan.
 
 Slack is in ps. ``twid`` ran on ``b0e5b16``, ``fix``, ``loc_forney``, ``loc_deriv`` and
 ``loc_scale_table`` on ``888b4e9``, whose ev_fix and ev_loc are the RTL of the current
-tree, and ``rdma_align`` on ``6856268``, whose ev_rdma_align is unchanged since. The die of ``twid`` is 43 um square, and the detailed router needed seven
+tree, and ``rdma_align`` and ``rdma_ret`` on ``6856268``, whose ev_rdma_align and
+ev_rdma_ret logic is unchanged since. The die of ``twid`` is 43 um square, and the detailed router needed seven
 iterations to go from 2,109 violations to none, 45 minutes of the 68. Its worst setup path runs from the request input ``twid_req_i``, which
 now arrives at 55 % of the cycle (50 % on ``6c7f056``, where the part had +1,614 ps),
 into ``point_q``. Register to register it has +1,786 ps.
@@ -1355,6 +1367,9 @@ helper builds that kept the load at 10 to 20. It is the first part laid out sinc
 flops at the cuts went in. Its detailed router went from 3,452 violations to 682, 388,
 7 and none in five iterations. The worst setup path at the slow corner (+239 ps) starts
 at an input port, and register to register the part has +1,042 ps.
+``make pnr-part-rdma_ret`` ran beside it and passed in 143 minutes, its router going from
+2,614 violations to 216, 94 and none. It has +401 ps of WC setup, +1,495 ps register to
+register.
 
 Earlier runs, on older RTL and under the 50 % cut budget: ``make pnr-part-twid`` passed
 every check on ``6c7f056`` (4,932 cells, 39 % utilization, +1,614 ps WC setup, +50 ps BC
@@ -1602,7 +1617,7 @@ next CI log therefore shows where the time went.
 What has not been run
 ---------------------
 
-* Of the 23 layout parts six have been routed (see Routed parts), and ``make pnr`` has
+* Of the 23 layout parts seven have been routed (see Routed parts), and ``make pnr`` has
   not been run as a whole.
 * The parts are not assembled into one layout, and the budgets between them are the
   SDC's port budgets, not figures from a placed neighbour.

@@ -15,14 +15,15 @@ Features not built
    * - Item
      - Reason and effect
    * - Layout (``make pnr``)
-     - Six of the 23 parts are routed and pass every check (see the implementation
+     - Seven of the 23 parts are routed and pass every check (see the implementation
        notes, Routed parts): ``make pnr-part-twid`` on ``b0e5b16`` (4,932 cells,
        +921 ps WC setup, +50 ps BC hold), and ``make pnr-part-fix`` (11,805 cells,
        +722 ps WC setup, +35 ps WC hold), ``make pnr-part-loc_forney`` (12,594
        cells, +604 ps WC setup, +31 ps BC hold), ``make pnr-part-loc_deriv`` (10,767
        cells, +543 ps WC setup, +29 ps BC hold) and ``make pnr-part-loc_scale_table``
        (13,150 cells, +440 ps WC setup, +51 ps BC hold) on ``888b4e9``, and
-       ``make pnr-part-rdma_align`` (16,019 cells, +239 ps WC setup, +36 ps BC hold) on
+       ``make pnr-part-rdma_align`` (16,019 cells, +239 ps WC setup, +36 ps BC hold) and
+       ``make pnr-part-rdma_ret`` (21,403 cells, +401 ps WC setup, +38 ps BC hold) on
        ``6856268``, each with no DRC violation and no unrouted net. Each part takes two hours or more on the loaded
        machine, two at a time. ``xform_transpose`` stopped in macro placement (MPL-0065,
        its cells did not fit a 118 um core at 30 %). At 20 % from the flow
@@ -38,7 +39,7 @@ Features not built
        because clock tree synthesis skipped a clock net that the part passed on to the
        transposer through a port buffer. The partition no longer passes a clock to a
        nested part, and ``xform`` has not run again (see the implementation notes,
-       Routed parts). ``rdma_ret`` ran beside ``rdma_align`` (see below), and the other 14 parts have not been started. Those include
+       Routed parts). The other 14 parts have not been started. Those include
        the parts whose paths through the part were registered after ``888b4e9``, and
        the parts with macros apart from ``xform_transpose``. ``make pnr`` has not run as a whole and the parts are not assembled. The eight
        parts that failed on ``b0e5b16`` on paths through the part, ``seq`` among
@@ -112,8 +113,8 @@ Features not built
        project's macro models, which the RTL tests never use, so a tiling fault in
        the RAM wrapper would first show there.
    * - Coverage shortfalls
-     - The 278 runs of one ``.ci/run`` on ``6856268`` give 97.2 % of lines and
-       97.6 % of branches over the whole block, every unit at 93.4 % or more (ev_xform's
+     - The 286 runs of one ``.ci/run`` on ``7bc2e4f`` give 97.3 % of lines and
+       97.7 % of branches over the whole block, every unit at 93.4 % or more (ev_xform's
        lines the lowest), and ``make coverage`` passed. ev_seq's lines have left the shortfall list,
        because the stop-state tests reach its stop branches. Every cover point of the verification plan is
        hit by a test that checks the outcome, except ``invalid_lg_n_c``. The default
@@ -182,7 +183,11 @@ Missed or reduced figures
        limit of 1,800 s of process time with no result (``pdr_q2_r2_fetch_enabled`` on
        ``5b297cb`` beside the configuration sweep, ``pdr_q2_r2_abort_owner`` on
        ``77f8cc1``, a task that took 33 s in the other run). A formal task that ends with
-       no result now runs once more (see Formal proofs in CI).
+       no result now runs once more (see Formal proofs in CI). On ``7bc2e4f``, with five
+       more top-level tests, seven more mutant rows and one layout part running beside
+       it, ``.ci/run`` on a clean clone passed in 3,108 s (51.8 minutes), ``make
+       formal-ci`` in 952 s of it, with 74 of the 75 mutant rows killed and row 69
+       waived.
    * - Pass overhead
      - One pass is in flight at a time, and each costs about 20 cycles of drain and
        set-up, 4 more with ev_fix on the path. The buffer-port request register in

@@ -1320,8 +1320,8 @@ time than plain ones, but no test runs twice. ``tb-test-recover_perf`` has an
 uninstrumented build of its own, with one thread (see the implementation notes,
 Continuous integration time).
 
-The figures below come from the 278 unit and top-level runs of one ``.ci/run`` on a
-clean clone of ``6856268`` with an empty HOME, read by ``dv/cov/cov_report.py`` as
+The figures below come from the 286 unit and top-level runs of one ``.ci/run`` on a
+clean clone of ``7bc2e4f`` with an empty HOME, read by ``dv/cov/cov_report.py`` as
 ``make coverage`` reads them, and ``make coverage`` passed in that run. Every unit meets
 90 % of its lines and branches, and every cover point but ``invalid_lg_n_c`` is hit. The exclusions are the default arms of
 three fully decoded state machines and the constant functions that build a localparam table or size (ev_twid, ev_gf_mul,
@@ -1350,8 +1350,8 @@ ev_loc and ev_pkg), whose points never run.
      - 73
      - 100.0
      - 166
-     - 165
-     - 99.4
+     - 166
+     - 100.0
    * - ev_fix
      - 31
      - 31
@@ -1396,8 +1396,8 @@ ev_loc and ev_pkg), whose points never run.
      - 97.3
    * - ev_seq
      - 293
-     - 281
-     - 95.9
+     - 282
+     - 96.2
      - 490
      - 473
      - 96.5
@@ -1438,11 +1438,11 @@ ev_loc and ev_pkg), whose points never run.
      - 93.5
    * - Whole design
      - 1,322
-     - 1,285
-     - 97.2
+     - 1,286
+     - 97.3
      - 1,980
-     - 1,933
-     - 97.6
+     - 1,934
+     - 97.7
 
 The stop-state tests reach ev_seq's stop branches, and ev_seq's lines have left the
 shortfall list. Those runs alone (``tb-test-stop_states_*``) give ev_seq 93.3 % of
