@@ -84,7 +84,7 @@ block. The register header for software is `sw/ev_regs.h`. The specification is 
 `make mutants` in one make. On a clean clone of `6856268` with an empty HOME, a cold compiler cache and no other build
 running it passed in 2,899 s (48.3 minutes) on eight cores, against the aim of half an
 hour: `make formal-ci` took 779 s of it, and 67 of the 68 mutant rows were killed, the
-other one waived (see the known-issues list, CI time). On the current tree (`7bc2e4f`),
+other one waived (see the known-issues list, CI time). On `7bc2e4f`, whose RTL and tests are the current ones,
 with one layout part running beside it, it passed in 3,108 s (51.8 minutes), 74 of its
 75 mutant rows killed and the other one waived.
 It expects Verilator 5.052, Yosys with read_slang, SymbiYosys, slang and Verible on the
