@@ -1363,7 +1363,7 @@ had run. The netlist of ``xform`` now lacks only that port, and the part has not
 laid out again.
 
 On ``6856268`` ``make pnr-part-rdma_align`` passed in 95 minutes, beside ``rdma_ret`` and
-helper builds that kept the load at 10 to 20. It is the first part laid out since the
+other builds that kept the load at 10 to 20. It is the first part laid out since the
 flops at the cuts went in. Its detailed router went from 3,452 violations to 682, 388,
 7 and none in five iterations. The worst setup path at the slow corner (+239 ps) starts
 at an input port, and register to register the part has +1,042 ps.
