@@ -71,6 +71,15 @@ proc ev_port_budget {port block_max} {
   return $cut_max
 }
 
+# Every port of a part is a cut except the top part's own ports, which are the block's
+proc ev_port_is_cut {port} {
+  global is_part design
+  if {!$is_part} {
+    return 0
+  }
+  return [expr {$design ne "ev_part_top" || [string match *.* [get_property $port name]]}]
+}
+
 # A layout part passes the clock on to the parts cut out of it through output ports
 # named after their clock input, which carry the clock and no data
 set data_inputs [all_inputs -no_clocks]
@@ -96,7 +105,24 @@ foreach port $data_outputs {
 foreach budget [array names output_budget] {
   set_output_delay -max $budget -clock clk_i $output_budget($budget)
 }
-set_output_delay -min $out_min -clock clk_i $data_outputs
+# Hold at a cut. The receiving part assumes in_min outside, the same as at the block's
+# inputs, so the sending part must hold its output for that long: a cut output gets a
+# minimum output delay of -in_min, and the two sides of every cut add up.
+set block_outputs {}
+set cut_outputs {}
+foreach port $data_outputs {
+  if {[ev_port_is_cut $port]} {
+    lappend cut_outputs $port
+  } else {
+    lappend block_outputs $port
+  }
+}
+if {[llength $block_outputs] > 0} {
+  set_output_delay -min $out_min -clock clk_i $block_outputs
+}
+if {[llength $cut_outputs] > 0} {
+  set_output_delay -min [expr {-$in_min}] -clock clk_i $cut_outputs
+}
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
