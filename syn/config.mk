@@ -89,8 +89,23 @@ export CORE_UTILIZATION = $(EV_PART_MACRO_UTILIZATION)
 endif
 
 # Settings of single parts, as EV_PART_SETTINGS_<part> = VARIABLE=value ...
-# The transposer's 16 macros and their halos leave no room for its cells at 30 %
-# (MPL-0065 on a 118 um core), so its core is made larger.
-EV_PART_SETTINGS_xform_transpose = CORE_UTILIZATION=20
 $(foreach setting,$(EV_PART_SETTINGS_$(DESIGN_NAME:ev_part_%=%)),\
 	$(eval export $(subst =, = ,$(setting))))
+
+# Parts with many small macros get a fixed core, given as its side in um in
+# EV_PART_MACRO_ROWS_<part>, and syn/macro_rows.tcl places the macros in two rows with
+# standard-cell rows in every gap. The transposer's 16 macros (4 by 42 um each) with
+# 6 um halos cover its whole core at 30 % (MPL-0065 on a 118 um core), and at 20 % the
+# larger core was routed with some 2,000 violations left around the packed macros. At
+# 120 um its neighbours are 15 um apart.
+EV_PART_MACRO_ROWS_xform_transpose = 120
+EV_PART_CORE_SIDE := $(EV_PART_MACRO_ROWS_$(DESIGN_NAME:ev_part_%=%))
+ifneq ($(EV_PART_CORE_SIDE),)
+EV_PART_DIE_SIDE := $(shell echo $$(($(EV_PART_CORE_SIDE) + 2 * $(CORE_MARGIN))))
+export CORE_UTILIZATION =
+export CORE_AREA = $(CORE_MARGIN) $(CORE_MARGIN) $(shell echo \
+	$$(($(EV_PART_CORE_SIDE) + $(CORE_MARGIN)))) $(shell echo $$(($(EV_PART_CORE_SIDE) + $(CORE_MARGIN))))
+export DIE_AREA = 0 0 $(EV_PART_DIE_SIDE) $(EV_PART_DIE_SIDE)
+export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(EV_ROOT)/syn/macro_rows.tcl
+endif

@@ -19,7 +19,10 @@ foreach inst [$block getInsts] {
 set die_side [expr {$pins * $pin_pitch / 4 / $pin_fill}]
 set core_side [expr {$die_side - 2 * $::env(CORE_MARGIN)}]
 set utilization [expr {100.0 * $area / ($core_side * $core_side)}]
-if {$core_side > 0 && $utilization < $::env(CORE_UTILIZATION)} {
+# A part with a fixed core (no CORE_UTILIZATION) keeps it
+if {![info exists ::env(CORE_UTILIZATION)] || $::env(CORE_UTILIZATION) eq ""} {
+  puts "Ports: $pins pins, fixed core"
+} elseif {$core_side > 0 && $utilization < $::env(CORE_UTILIZATION)} {
   puts [format "Ports: %d pins need a %.0f um die, core utilization %.2f %% instead of %s %%" \
     $pins $die_side $utilization $::env(CORE_UTILIZATION)]
   set ::env(CORE_UTILIZATION) [format %.3f $utilization]
