@@ -140,7 +140,9 @@ Constraints
    * - Maximum input and output delay of a port between layout parts
      - 1,528 ps (55 %) at a part's own ports and 1,250 ps (45 %) at the ports that a
        part gets for the parts nested in it, 1,389 ps (50 %) at either end of a wire
-       that passes straight through a part. Minimum as for the block's ports.
+       that passes straight through a part. Minimum input delay 139 ps (5 %) as at the
+       block's inputs, and minimum output delay -139 ps, so the sending part holds its
+       output for the time that the receiving part assumes.
    * - Output port of a layout part that passes ``clk_i`` on to a part cut out of it
      - No delay
    * - Input drive
@@ -876,6 +878,18 @@ the AXI ports of ``rdma`` and ``wdma``, which pass them on to ``rdma_ret``,
 of ``xform``, which comes from the transposer. After synthesis ``loc`` meets its
 pass-through wires with +87 ps and ``xform`` its beat port with +100 ps at the slow
 corner.
+
+Hold is budgeted the same way from the other side. Every input of a part, a cut or
+not, assumes that its data changes no sooner than 139 ps (5 %) after the clock edge
+outside, as the block's inputs do. For a cut that is a promise of the sending part, so
+every cut output gets a minimum output delay of -139 ps: the hold check then asks the
+sender to keep its old data at the port for 139 ps after the edge, and the resizer adds
+delay on an output that is faster. The block's own outputs, at the top part, keep a
+minimum of 0. A wire that passes straight through a part meets both ends at once,
+because its input is assumed 139 ps late already. The budget assumes that the clock
+reaches both parts of a cut at the same time, as the ideal clock at every part's port
+does. The skew between the parts' clock trees is left to the assembly of the parts,
+which has not been done.
 
 A path that enters a part and leaves it again through logic, with no flop, has no share
 and fails at both corners whatever the flow does. Two kinds turned up under an earlier

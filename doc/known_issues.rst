@@ -46,9 +46,10 @@ Features not built
        them, now meet setup after synthesis (see Paths through a part). Every part synthesized on ``b0e5b16`` is
        at or below about 40,000 cells, ``wdma`` at 40,185 with its issue stage cut out
        as ``wdma_issue``. ``spad``, ``loc_store`` and the top part were not synthesized
-       on this RTL. The hold side of a cut is not budgeted: every cut input assumes
-       5 % of the cycle outside, as the block's inputs do, but the sending part is
-       only held to an output minimum delay of 0. The top part's 21,468 ports give it
+       on this RTL. The hold side of a cut is now budgeted (a cut output has a minimum
+       output delay of -5 %, matching the 5 % that every input assumes), but the
+       seven parts routed before that change were checked only against an output
+       minimum delay of 0, and they have not been run again. The top part's 21,468 ports give it
        a die of about 715 um.
    * - Paths through a part
      - A path that enters a unit's part at one cut port and leaves it at another
