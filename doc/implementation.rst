@@ -231,8 +231,10 @@ Slack is in ps, area in um^2 and includes the macros. WC setup is the worst setu
 of any path at the slow corner, and BC hold the worst hold slack at the fast corner.
 Cells are counted after the buffering of How timing is measured, and flops are every
 register of the netlist that is not a macro. Every figure comes from one run of the
-target in the first column on the RTL in the second. ``d93955c`` is the current RTL and
-"before decode" the RTL before ev_loc, ev_kes, ev_fix and ev_pwr were added.
+target in the first column on the RTL in the second. ``560b336`` is the tree of the
+ev_xform and ev_wdma rows, ``d93955c`` an earlier one from before the registers added at
+the layout cuts, and "before decode" the RTL before ev_loc, ev_kes, ev_fix and ev_pwr
+were added.
 ``synth-unit-xform`` and ``synth-unit-wdma`` build their units with write-out runs of
 32 beats, as ev_top does at the default build, and ``synth-unit-rdma`` and
 ``synth-unit-loc`` synthesize their units module by module (``SYN_UNIT_PARAMS`` and
@@ -262,13 +264,13 @@ changes will move every figure.
      - 521
      - 26
    * - ``synth-unit-xform``
-     - ``41faa79``
-     - 153,104
+     - ``560b336``
+     - 135,154
      - 7,276
      - 16
-     - 28,254
-     - 1,319
-     - 1,841
+     - 26,085
+     - 1,330
+     - 1,936
      - 37
    * - ``synth-unit-spad``
      - ``d93955c``
@@ -298,14 +300,14 @@ changes will move every figure.
      - 1,130
      - 36
    * - ``synth-unit-wdma``
-     - ``4fb3d85``
-     - 64,999
-     - 9,005
+     - ``560b336``
+     - 75,553
+     - 12,605
      - 0
-     - 8,514
-     - 44
-     - 749
-     - 36
+     - 10,287
+     - 829
+     - 1,026
+     - 37
    * - ``synth-unit-csr``
      - ``d93955c``
      - 26,749
@@ -370,9 +372,42 @@ synthesized with two threads each, niced, on the shared machine (a load average 
 the timing step of ev_seq ran beside the later units. Every unit run on ``d93955c``
 meets 360 MHz at the slow corner, with at least 525 ps (19 % of the cycle) left before
 wires are added.
-``synth-unit-xform`` and ``synth-unit-wdma`` were not run on ``d93955c`` in the time
-there was, so their rows are from earlier RTL and were timed with the resizer's
-pre-placement buffering.
+
+``synth-unit-xform`` and ``synth-unit-wdma`` ran on ``560b336`` with the trees of
+``syn/fanout.tcl``, one after the other with one thread each (``SYN_THREADS=1``), niced,
+beside two layout runs at a load average of 7 to 13. Both pass the target's checks with
+no pin over its slew or capacitance limit, and the hold repair found no path to repair in
+either. The Yosys figures come from the flow's log of the synthesis step. The flow logs
+give no memory figure for the timing step, so the largest resident size of any process
+of the target was taken with GNU ``time -v``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - ``560b336``, one thread
+     - ``synth-unit-xform``
+     - ``synth-unit-wdma``
+   * - Wall time of the target
+     - 4 min 29 s
+     - 2 min 11 s
+   * - Yosys synthesis, wall time and peak
+     - 3 min 3 s, 474 MiB
+     - 1 min 25 s, 350 MiB
+   * - Largest process of the target
+     - 1,054 MiB
+     - 704 MiB
+   * - Fanout trees
+     - 12 buffers on one net
+     - 359 buffers on one net
+   * - Buffering, sizing and hold repair
+     - 35 s
+     - 13 s
+
+ev_xform keeps the 7,276 flops it had on ``41faa79``. Its earlier row was timed with the
+resizer's pre-placement buffering, which buffers every net of the design, so the cell
+counts of the two rows are not comparable. ev_wdma has grown since ``4fb3d85`` from
+9,005 to 12,605 flops, and its worst slack has gone from +44 ps to +829 ps.
 
 .. list-table::
    :header-rows: 1
@@ -382,6 +417,14 @@ pre-placement buffering.
      - Worst path, from
      - To
      - WC slack (ps)
+   * - ev_xform
+     - ``bad_rows_i[3011]``
+     - ``u_xform.mask_q[6]``
+     - 1,330
+   * - ev_xform, reg to reg
+     - ``u_xform.slot_block_q[106]``
+     - ``u_xform.u_agen.row_q[0]``
+     - 1,936
    * - ev_spad
      - ``dma_rd_req_valid_i``
      - ``dma_rd_req_ready_o``
@@ -406,6 +449,14 @@ pre-placement buffering.
      - ``u_rdma.u_ret.u_r_fifo.entries_q[1][516]``
      - ``u_rdma.count_q[23]``
      - 1,130
+   * - ev_wdma
+     - ``u_wdma.u_front.take_slot_o[0]``
+     - ``status_ready_o``
+     - 829
+   * - ev_wdma, reg to reg
+     - a register that synthesis named ``u_wdma.u_addr.placed_line[2]``
+     - ``u_wdma.u_addr.run_line_q[57]``
+     - 1,026
    * - ev_csr
      - ``axil_req_i[1]``
      - ``axil_pending_o``
@@ -454,6 +505,15 @@ pre-placement buffering.
      - ``u_fix.pair_q[18]``
      - ``u_fix.first_col_q[12]``
      - 1,965
+
+The worst ev_wdma paths are long chains. The path to ``status_ready_o`` passes 6 gates
+and 15 ``BUFx2_ASAP7_75t_R`` that synthesis inserted for fanout, 11 of them in a row on
+the net of ``take_slot_o[0]``. The register-to-register path is the 58-bit increment
+``placed_line + 1`` into ``run_line_q`` of ev_wdma_addr, 26 cells in all: a ripple chain
+of 21 OR gates, 2 buffers, and 3 gates for the top sum bit and its select (the
+platform's adder map is switched off, see Flow settings). In ev_xform the worst path
+selects a mask bit from the 4,096 bits of ``bad_rows_i`` through 12 gates, and the worst
+register-to-register path has 16 cells, 4 of them buffers.
 
 ``synth-unit-loc`` and ``synth-unit-kes`` fail their hold check at the fast corner by
 1.9 ps. In both, the write-data register of a store bank
@@ -1637,8 +1697,6 @@ What has not been run
   SDC's port budgets, not figures from a placed neighbour.
 * ``spad``, ``loc_store``, ``loc_forney_table`` and the top part have no size after
   buffering (see Part sizes).
-* ``synth-unit-xform`` and ``synth-unit-wdma`` have no figures on ``d93955c`` (see
-  Results after synthesis).
 * ``make gate`` has run on the layout build's netlist only, and each top-level test
   once, with one seed (see Gate-level checks).
 * Timing after synthesis has no wire model, and hold at that stage is measured with an
