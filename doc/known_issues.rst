@@ -98,9 +98,9 @@ Features not built
      - ``make synth`` meets 360 MHz on ``d93955c`` with an ideal clock and no wire
        model (+767.8 ps setup at the slow corner, +1.4 ps hold at the fast corner after
        the hold repair, see the implementation notes, Full-size synthesis by modules).
-       ``synth-unit-xform`` and ``synth-unit-wdma`` were not run on
-       ``d93955c``, so their unit figures are from older RTL. No figure after synthesis
-       includes the clock tree or routed wires.
+       ``synth-unit-xform`` and ``synth-unit-wdma`` meet 360 MHz on ``560b336`` with
+       +1,330 ps and +829 ps (see the implementation notes, Results after synthesis).
+       No figure after synthesis includes the clock tree or routed wires.
    * - Gate-level checks
      - Every gate-level check has run on the layout build's netlist only, from
        ``make synth-layout``. Both top-level tests pass on it with one seed each, and
@@ -231,7 +231,9 @@ Weaknesses found by review
        completion request come from registers (see Paths through a part). An earlier
        ``synth-unit-wdma`` gave +512 ps, worst from ``ptr_q`` to ``beat_ready_o``, with
        81,491 cells and 12,569 flops, and an earlier ``synth-unit-xform`` +1,319 ps.
-       ``synth-unit-xform`` and ``-wdma`` have not been run since. ``synth-unit-rdma``
+       On ``560b336`` ``synth-unit-wdma`` gives +829 ps, worst from ``take_slot_o`` to
+       ``status_ready_o``, with 75,553 cells and 12,605 flops, and ``synth-unit-xform``
+       +1,330 ps. ``synth-unit-rdma``
        and ``synth-unit-loc`` now finish, synthesized module by module, with +878 ps and
        +1,069 ps. ``synth-unit-loc`` and ``synth-unit-kes`` fail hold at the fast corner
        by 1.9 ps. In both the write-data register of a store bank feeds a
