@@ -95,6 +95,8 @@ module ev_csr_queue #(
 
   slot_t index_mask;
   slot_t head_next;
+  slot_t tail_written;
+  slot_t tail_next;
   logic selected;
   logic [QueueBlockShift-1:0] offset;
   logic write_base_lo;
@@ -124,6 +126,12 @@ module ev_csr_queue #(
   end
 
   assign head_next = (head_q + 1'b1) & index_mask;
+
+  // A tail written back to the head in the cycle that the head is dispatched is taken as
+  // the new head, so that descriptor still runs and the ring ends empty. Withdrawing the
+  // dispatch instead would put the write decode in front of the arbiter.
+  assign tail_written = slot_t'(write_data_i[SlotWidth-1:0]) & index_mask;
+  assign tail_next = (dispatch_i && tail_written == head_q) ? head_next : tail_written;
 
   // Register decode
   assign selected = write_valid_i && reg_is_queue(
@@ -188,7 +196,7 @@ module ev_csr_queue #(
         tail_q <= '0;
       end else begin
         if (dispatch_i) head_q <= head_next;
-        if (write_tail) tail_q <= slot_t'(write_data_i[SlotWidth-1:0]) & index_mask;
+        if (write_tail) tail_q <= tail_next;
       end
 
       if (write_ctrl) weight_q <= write_data_i[QCtrlWeightShift+:QCtrlWeightWidth];
@@ -351,6 +359,7 @@ module ev_csr_queue #(
   one_fetch_a : assert property (fetch_grant_i |-> fetch_need_o && !fetching_q);
   dispatch_from_entry_a : assert property (dispatch_i |-> candidate_o);
   not_past_tail_a : assert property (dispatch_i |-> head_q != tail_q);
+  head_not_passed_a : assert property (dispatch_i |=> tail_q != $past(head_q));
   entry_excludes_fetch_a : assert property (entry_valid_q |-> !fetching_q);
   entry_only_enabled_a : assert property (entry_valid_q |-> enable_q);
   aborting_disabled_a : assert property (aborting_q |-> !enable_q);
