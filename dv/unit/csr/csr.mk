@@ -9,7 +9,7 @@ CSR_TB_SRC = dv/tb/ev_tb_log.svh $(wildcard $(CSR_TB_DIR)/*.sv $(CSR_TB_DIR)/*.s
 CSR_TB_BIN = $(CSR_DIR)/tb_ev_csr
 CSR_TIMEOUT = 600
 CSR_TESTS = regs rings cq_full overlap wrr abort abort_grant fetch_error write_errors coalescing hold reset random \
-	tail_rewind halt_clear
+	tail_rewind halt_clear tail_race
 CSR_TEST_RUNS = $(addprefix csr-test-,$(CSR_TESTS))
 
 .PHONY: csr-test csr-regs-check csr-lint csr-elab $(CSR_TEST_RUNS)

@@ -921,6 +921,260 @@ class ev_csr_tests;
     knobs.job_length_max = 60;
   endtask
 
+  // Q_TAIL written back in the cycles around the dispatch of the head. Queue 1 runs a
+  // long job while queue 0's head is buffered, and queue 0 is dispatched in the cycle
+  // after that job's record is formed. The tail write of queue 0 is placed from four
+  // cycles before to four after that dispatch, with the head as it stands when the write
+  // lands (the old head up to and including the dispatch cycle). Then every tail value
+  // is written in the dispatch cycle of two small rings. The host does not stall, so the
+  // write's latency is fixed, and each write is checked to land at its offset.
+
+  longint unsigned race_latency;  // from the write's start to its strobe
+  longint unsigned race_dispatch;  // from the blocker's accept to queue 0's dispatch
+  longint unsigned race_form;  // from the blocker's record form to that dispatch
+  int unsigned race_cases;
+
+  function longint unsigned race_slot_addr(int unsigned slot);
+    return sw.queue_base[0] + 64 * longint'(slot);
+  endfunction
+
+  // Blocker on queue 1, then queue 0's descriptors with its head buffered
+  task automatic race_setup(int unsigned queued, output longint unsigned accept);
+    int unsigned jobs_before = sb.jobs.size();
+    ev_csr_job_plan plan;
+    sw.submit(1, 1, 0);
+    plan = sb.plan_of(sw.expected[1][$].tag);
+    plan.duration = 300;
+    sw.ring_doorbell(1);
+    `EV_WAIT("job of queue 1", knobs.job_limit(), sb.jobs.size() == jobs_before + 1)
+    accept = sb.jobs[jobs_before].accept_cycle;
+    sw.submit(0, queued);
+    sw.wait_queue_status(0, QStatusPrefetchedBit, 1);
+  endtask
+
+  task automatic race_calibrate();
+    longint unsigned start;
+    longint unsigned accept;
+    int unsigned dispatches_before;
+    int unsigned forms_before;
+
+    @(negedge vif.clk_i);
+    start = vif.cycle;
+    host.write_ok(ev_csr_sw::qreg(0, QRegTail), sw.queue_tail[0]);
+    race_latency = vif.tail_write_cycles[$] - start;
+
+    dispatches_before = vif.dispatch_cycles.size();
+    forms_before = vif.blocker_form_cycles.size();
+    race_setup(1, accept);
+    sw.drain();
+    if (vif.dispatch_cycles.size() != dispatches_before + 1 ||
+        vif.blocker_form_cycles.size() != forms_before + 1) begin
+      ev_tb_log::error("tail_race", "calibration round saw no dispatch of queue 0");
+      return;
+    end
+    race_dispatch = vif.dispatch_cycles[dispatches_before] - accept;
+    race_form = vif.dispatch_cycles[dispatches_before] - vif.blocker_form_cycles[forms_before];
+    $display("tail_race: write strobe %0d cycles after its start, dispatch %0d after the accept",
+             race_latency, race_dispatch);
+  endtask
+
+  // One case: the tail write lands offset cycles after the dispatch of the head
+  task automatic race_case(int offset, int unsigned queued, int unsigned written);
+    int unsigned ring = 1 << sw.queue_lg[0];
+    int unsigned head = sw.queue_tail[0];
+    int unsigned head_after;
+    int unsigned tail_after;
+    int unsigned slot;
+    int unsigned jobs_before = sb.jobs.size();
+    int unsigned dispatches_before = vif.dispatch_cycles.size();
+    int unsigned forms_before = vif.blocker_form_cycles.size();
+    int unsigned writes_before;
+    int unsigned fresh = (ring > 2) ? 2 : 1;
+    bit dispatch_expected;
+    bit [31:0] value;
+    bit [31:0] head_read;
+    bit [31:0] tail_read;
+    bit kept;
+    ev_pkg::desc_t kept_desc;
+    longint unsigned accept;
+    longint unsigned reference;
+    longint unsigned launch;
+    longint unsigned landed;
+    ev_csr_sw::expect_t runs[$];
+    ev_csr_sw::expect_t ran[$];
+    string name = $sformatf(
+        "ring %0d, head %0d, %0d queued, offset %0d, tail %0d", ring, head, queued, offset, written
+    );
+
+    // descriptors the interface lets run after the write
+    if (offset < 0) begin
+      head_after = head;
+      tail_after = written;
+    end else begin
+      head_after = (head + 1) % ring;
+      tail_after = (offset == 0 && written == head) ? head_after : written;
+    end
+    slot = (offset < 0) ? head : head_after;
+    while (slot != tail_after) begin
+      ev_csr_sw::expect_t item;
+      item.slot = slot;
+      runs.push_back(item);
+      slot = (slot + 1) % ring;
+    end
+    if (offset >= 0) begin
+      ev_csr_sw::expect_t item;
+      item.slot = head;
+      runs.push_front(item);
+    end
+    dispatch_expected = runs.size() != 0;
+
+    // write-back placed around the dispatch
+    race_setup(queued, accept);
+    foreach (runs[i]) runs[i].tag = mem.read_desc(race_slot_addr(runs[i].slot)).tag;
+    reference = accept + race_dispatch;
+    launch = reference + longint'(offset) - race_latency;
+    writes_before = vif.tail_write_cycles.size();
+    if (vif.cycle >= launch)
+      ev_tb_log::error("tail_race", $sformatf("%s: set-up ran past the write's start", name));
+    while (vif.cycle < launch) @(negedge vif.clk_i);
+    host.write_ok(ev_csr_sw::qreg(0, QRegTail), written);
+    `EV_WAIT("record of queue 1", knobs.job_limit(), vif.blocker_form_cycles.size() > forms_before)
+    host.wait_cycles(8);
+
+    // the write and the dispatch where they were meant to be
+    landed = vif.tail_write_cycles[$];
+    if (vif.tail_write_cycles.size() != writes_before + 1 || landed != reference + longint'(offset))
+      ev_tb_log::error("tail_race", $sformatf(
+                       "%s: write landed at offset %0d", name, longint'(landed - reference)));
+    if (vif.blocker_form_cycles[forms_before] + race_form != reference)
+      ev_tb_log::error("tail_race", $sformatf("%s: dispatch cycle moved", name));
+    if (dispatch_expected != (vif.dispatch_cycles.size() > dispatches_before))
+      ev_tb_log::error("tail_race", $sformatf(
+                       "%s: %0d dispatches of queue 0 after the write-back",
+                       name,
+                       vif.dispatch_cycles.size() - dispatches_before
+                       ));
+    else if (dispatch_expected && vif.dispatch_cycles[dispatches_before] != reference)
+      ev_tb_log::error("tail_race", $sformatf(
+                       "%s: dispatch at offset %0d",
+                       name,
+                       longint'(vif.dispatch_cycles[dispatches_before] - reference)
+                       ));
+
+    // an emptied ring reads empty at once
+    if (runs.size() <= 1) begin
+      host.read_ok(ev_csr_sw::qreg(0, QRegHead), head_read);
+      host.read_ok(ev_csr_sw::qreg(0, QRegTail), tail_read);
+      if (head_read != tail_after || tail_read != tail_after)
+        ev_tb_log::error("tail_race", $sformatf(
+                         "%s: Q_HEAD %0d and Q_TAIL %0d, expected both at %0d",
+                         name,
+                         head_read,
+                         tail_read,
+                         tail_after
+                         ));
+    end
+
+    sw.expected[0]   = runs;
+    sw.queue_tail[0] = tail_after;
+    sw.drain();
+
+    // the head entry is kept only if it was buffered when the write landed
+    sw.wait_queue_status(0, QStatusFetchingBit, 0);
+    sw.read_queue_status(0, value);
+    kept = value[QStatusPrefetchedBit];
+    if (offset < 0 && !kept)
+      ev_tb_log::error("tail_race", $sformatf("%s: buffered head dropped", name));
+    if (offset == 0 && written == head && kept)
+      ev_tb_log::error("tail_race", $sformatf("%s: entry buffered in an empty ring", name));
+    kept_desc = mem.read_desc(race_slot_addr(sw.queue_tail[0]));
+
+    // new submissions run normally, the kept entry first as it was fetched
+    sw.submit(0, fresh, 0);
+    if (kept) sw.expected[0][0].tag = kept_desc.tag;
+    foreach (sw.expected[0][i]) runs.push_back(sw.expected[0][i]);
+    sw.ring_doorbell(0);
+    sw.drain();
+
+    for (int unsigned i = jobs_before; i < sb.jobs.size(); i++) begin
+      if (sb.jobs[i].job.queue == 0) begin
+        ev_csr_sw::expect_t item;
+        item.slot = sb.jobs[i].job.ring_index;
+        item.tag  = sb.jobs[i].job.desc.tag;
+        ran.push_back(item);
+      end
+    end
+    if (ran.size() != runs.size())
+      ev_tb_log::error("tail_race", $sformatf(
+                       "%s: %0d jobs of queue 0, expected %0d", name, ran.size(), runs.size()));
+    foreach (runs[i]) begin
+      if (i < ran.size() && (ran[i].slot != runs[i].slot || ran[i].tag != runs[i].tag))
+        ev_tb_log::error("tail_race", $sformatf(
+                         "%s: job %0d ran slot %0d tag %0h, expected slot %0d tag %0h",
+                         name,
+                         i,
+                         ran[i].slot,
+                         ran[i].tag,
+                         runs[i].slot,
+                         runs[i].tag
+                         ));
+    end
+    if (kept && sb.jobs[sb.jobs.size()-fresh].job.desc != ev_csr_scoreboard::compress(kept_desc))
+      ev_tb_log::error("tail_race", $sformatf("%s: kept entry did not run as fetched", name));
+
+    host.read_ok(ev_csr_sw::qreg(0, QRegHead), head_read);
+    host.read_ok(ev_csr_sw::qreg(0, QRegTail), tail_read);
+    if (head_read != sw.queue_tail[0] || tail_read != sw.queue_tail[0])
+      ev_tb_log::error("tail_race", $sformatf(
+                       "%s: after new submissions Q_HEAD %0d and Q_TAIL %0d, expected %0d",
+                       name,
+                       head_read,
+                       tail_read,
+                       sw.queue_tail[0]
+                       ));
+    $display("tail_race: %s: %0d jobs of queue 0, head entry %0s", name, ran.size(),
+             kept ? "kept" : "not kept");
+    race_cases++;
+  endtask
+
+  task automatic test_tail_race();
+    int unsigned offset_lg[4] = '{1, 2, 4, 9};
+    int unsigned offset_queued[4] = '{1, 3, 1, 5};
+    int unsigned value_lg[2] = '{2, 3};
+    int unsigned value_queued[2] = '{2, 3};
+    knobs.job_length_min = 10;
+    host.stall_pct = 0;
+    race_cases = 0;
+    sw.setup_cq(64'h0000_0001_0000_0000, 6);
+    sw.setup_queue(0, 64'h0000_0002_0000_0000, 4, 0);
+    sw.setup_queue(1, 64'h0000_0002_0001_0000, 4, 0);
+    sw.global_enable(1);
+    race_calibrate();
+
+    foreach (offset_lg[config_index]) begin
+      sw.set_queue_ctrl(0, 0, 0);
+      sw.setup_queue(0, 64'h0000_0002_0000_0000, offset_lg[config_index], 0);
+      for (int offset = -4; offset <= 4; offset++) begin
+        int unsigned ring = 1 << offset_lg[config_index];
+        int unsigned head = sw.queue_tail[0];
+        race_case(offset, offset_queued[config_index], (offset > 0) ? (head + 1) % ring : head);
+      end
+    end
+
+    foreach (value_lg[config_index]) begin
+      sw.set_queue_ctrl(0, 0, 0);
+      sw.setup_queue(0, 64'h0000_0002_0000_0000, value_lg[config_index], 0);
+      for (int unsigned written = 0; written < (1 << value_lg[config_index]); written++) begin
+        race_case(0, value_queued[config_index], written);
+      end
+    end
+
+    check_idle_pointers();
+    $display("tail_race: %0d cases", race_cases);
+    knobs.job_length_min = 4;
+    host.stall_pct = 30;
+  endtask
+
   // A record error in the cycle that software clears the halt of the record before it.
   // Both records of each round go to one slot, which fails, and the clear of the first
   // halt is moved across the second record's response.
@@ -1037,6 +1291,7 @@ class ev_csr_tests;
       "reset": test_reset();
       "random": test_random();
       "tail_rewind": test_tail_rewind();
+      "tail_race": test_tail_race();
       "halt_clear": test_halt_clear();
       default: ev_tb_log::error("tb", $sformatf("unknown test %s", name));
     endcase

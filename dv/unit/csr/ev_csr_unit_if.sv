@@ -40,5 +40,10 @@ interface ev_csr_unit_if (
   int unsigned abort_grant_hits = 0;
   int unsigned halt_clear_hits = 0;
 
+  // Stamps for the tail_race test
+  longint unsigned tail_write_cycles[$];
+  longint unsigned dispatch_cycles[$];
+  longint unsigned blocker_form_cycles[$];
+
   always @(posedge clk_i) cycle++;
 endinterface

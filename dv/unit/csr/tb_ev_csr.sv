@@ -68,6 +68,16 @@ module tb_ev_csr;
     end
   end
 
+  // Tail writes and dispatches of queue 0, and the records formed for queue 1
+  always @(posedge clk) begin
+    if (unit_if.rst_ni) begin
+      if (dut.g_queue[0].u_queue.write_tail) unit_if.tail_write_cycles.push_back(unit_if.cycle);
+      if (dut.g_queue[0].u_queue.dispatch_i) unit_if.dispatch_cycles.push_back(unit_if.cycle);
+      if (dut.u_sched.record_form && dut.u_sched.active_q == 1)
+        unit_if.blocker_form_cycles.push_back(unit_if.cycle);
+    end
+  end
+
   // Expected BUILD and JOBS words, from the configuration
   function automatic bit [31:0] build_word();
     bit [31:0] value;
