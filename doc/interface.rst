@@ -508,19 +508,32 @@ the head onward stay in the ring.
 
 Submitted descriptors cannot be taken back by moving ``Q_TAIL`` backward, because the
 engine may already hold the descriptor at ``Q_HEAD`` in its buffer and may dispatch it
-at any time. Such a write still has a defined outcome. A tail written back to equal
-the head makes the ring empty, and nothing more is dispatched, but the buffered
-descriptor is kept. Once the tail moves past the head again, that descriptor runs as
-it was fetched, even if software has since rewritten the slot, and the slot is not
-read again. For example, with head 1, tail 2 and slot 1 buffered, a write of 1 to
-``Q_TAIL`` stops the queue at head 1. If software then writes a new descriptor into
-slot 1 and writes 2 to ``Q_TAIL``, the old descriptor of slot 1 runs. A write that
-lands in the cycle that the head descriptor is dispatched does not stop that dispatch,
-so the head then steps past the tail and the ring looks full. Any other backward value
-is a new tail like any other, and the ring then holds (tail - head) mod 2^LG_ENTRIES
-descriptors. The way to withdraw submitted descriptors is to clear ``Q_CTRL.ENABLE``,
-which drops the buffered descriptor, read ``Q_HEAD``, then rewrite the slots and the
-tail before enabling the queue again.
+at any time. Such a write still has a defined outcome, which depends on the head in the
+cycle that the write lands. A tail written back to equal the head makes the ring empty,
+and nothing more is dispatched, but the buffered descriptor is kept. Once the tail moves
+past the head again, that descriptor runs as it was fetched, even if software has since
+rewritten the slot, and the slot is not read again. For example, with head 1, tail 2 and
+slot 1 buffered, a write of 1 to ``Q_TAIL`` stops the queue at head 1. If software then
+writes a new descriptor into slot 1 and writes 2 to ``Q_TAIL``, the old descriptor of
+slot 1 runs.
+
+A write that lands in the cycle that the head descriptor is dispatched does not stop
+that dispatch. If it writes the value of that head, the tail is set to the next slot
+instead, so the descriptor runs, the ring ends empty with nothing buffered, and the head
+never passes the tail. For example, with head 1 and tail 3, a write of 1 to ``Q_TAIL``
+that meets the dispatch of slot 1 leaves ``Q_HEAD`` and ``Q_TAIL`` at 2. Slot 1 runs and
+slot 2 does not. Any other value written in that cycle is the new tail, counted from the
+new head, so a write of 2 there gives the same result and a write of 3 leaves slot 2 to
+run.
+
+Any other backward value is a new tail like any other, and the ring then holds
+(tail - head) mod 2^LG_ENTRIES descriptors. That includes the old head written one cycle
+or more after its dispatch. The head has already moved on, so the tail is then one
+behind it, the ring looks full and its old slots run. The engine cannot tell such a
+write from one that fills the ring, and software cannot know in which cycle its write
+lands. The way to withdraw submitted descriptors is therefore to clear
+``Q_CTRL.ENABLE``, which drops the buffered descriptor, read ``Q_HEAD``, then rewrite
+the slots and the tail before enabling the queue again.
 
 Scheduling
 ----------

@@ -415,12 +415,16 @@ Weaknesses found by review
        reset ends.
    * - A tail written back to the head
      - The host interface (Descriptor rings) defines a ``Q_TAIL`` written back to
-       ``Q_HEAD``: nothing more is dispatched and the buffered descriptor is kept.
-       A write that lands in the cycle that the head descriptor is dispatched cannot
-       stop that dispatch, because the candidate is registered, so the head steps past
-       the tail and the ring looks full. No test reaches that cycle, and the ring
-       proofs only move the tail forward. ``csr-test-tail_rewind`` checks the defined
-       outcome, and mutant row 83 shows ``not_past_tail_a`` firing on the old rule.
+       ``Q_HEAD``, also in the cycle that the head is dispatched, where the descriptor
+       runs and the ring ends empty. The old head written one cycle or more after its
+       dispatch still leaves the tail one behind the head, so the ring looks full and
+       old slots run. The engine cannot tell that write from one that fills the ring,
+       and the interface tells software to withdraw descriptors by clearing the enable.
+       ``csr-test-tail_rewind`` checks the write with the head buffered (mutant row
+       83), and ``csr-test-tail_race`` places it from four cycles before to four after
+       the dispatch (mutant row 84). No top-level test writes the tail back, and the
+       ring proofs only move the tail forward, so only the unit tests reach the case
+       that ``head_not_passed_a`` guards.
    * - Refill and write-out rows
      - ``ev_top_rows_check`` lets a refill write a row of B through when ev_loc marked
        the row while that half was away from the array, so a refill fault that writes

@@ -72,6 +72,16 @@ fetched, which is the outcome that the host interface chapter gives for that wri
 The head and tail compare is the one that ``runnable_o`` already uses, a 15-bit
 compare of two registers in front of the arbiter.
 
+The candidate cannot see a tail write in the cycle that it lands, so a write of the
+head's value can meet the dispatch of that head. Left alone, it would leave the head
+one past the tail, and the ring would look full. We let the dispatch go ahead and load
+the tail with the next slot instead, which is the new head, so the ring ends empty.
+That costs a 15-bit compare of the write data with the head and a mux on the tail's
+input, selected late by the dispatch. Withdrawing the dispatch would have put the
+register decode and that compare in front of the arbiter and the job register. Any
+other value written in the dispatch cycle leaves the ring short of full, so only the
+head's value needs the exception.
+
 The descriptor entry keeps bytes 0x00 to 0x27 of the descriptor and one flag that
 says whether any reserved byte (0x28 to 0x3F) was nonzero. On dispatch the flag is
 placed in bit 0 of the reserved field, so ev_seq's validation gives the same answer
@@ -238,8 +248,9 @@ so that they stay readable. They cover:
 * a fetch response only for a queue with a fetch outstanding, for the slot at its
   head, and at most one fetch per queue;
 * an aborting queue always disabled, with any fetch in flight marked for discard;
-* head, tail, ``CQ_PROD`` and ``CQ_CONS`` within their rings, and no dispatch while
-  the head equals the tail;
+* head, tail, ``CQ_PROD`` and ``CQ_CONS`` within their rings, no dispatch while
+  the head equals the tail, and never a tail at the old head after a dispatch
+  (``head_not_passed_a``);
 * a dispatch only from a full buffer entry, only with a free completion slot (two
   while a record is outstanding), never beside a fetch-error record or a record
   that raises the global halt, and at most two queues running;
@@ -273,12 +284,25 @@ errors in queue order, record and status write errors (with a job running beside
 the failing record), coalescing by count, by
 timeout and by flush, the quiesce hold, reset in mid-traffic with a read in the
 first cycle after it, a long random mix with aborts and enable changes, aborts
-written around the cycle of their queue's fetch grant (``abort_grant``), and a tail
-written back to the head while the head slot is prefetched (``tail_rewind``), and a
-record error in the cycle that software clears the halt before it (``halt_clear``).
+written around the cycle of their queue's fetch grant (``abort_grant``), a tail
+written back to the head while the head slot is prefetched (``tail_rewind``) and in the
+cycles around its dispatch (``tail_race``), and a record error in the cycle that
+software clears the halt before it (``halt_clear``).
 Each runs as its own ``csr-test-<name>`` target on a fixed seed. ``tail_rewind``
 also checks that the kept entry runs as it was fetched once the tail passes it
 again, with a new descriptor in the slot by then and no second fetch of it.
+``tail_race`` writes ``Q_TAIL`` back to the head at each offset from four cycles
+before to four cycles after the dispatch of that head, on rings of 2, 4, 16 and 512
+slots with one to five descriptors queued. Up to the dispatch cycle it writes the old
+head, and after it the new one. A long job of another queue holds the dispatch back, so
+the head is buffered by then, and the dispatch comes in the cycle after that job's
+record is formed. Then it writes every tail value in the dispatch cycle of a 4-slot and
+an 8-slot ring. For each case it checks that the write and the dispatch land where they
+were placed, which slots and tags run, that ``Q_HEAD`` and ``Q_TAIL`` read equal at once
+when the ring should be empty, that the buffered entry is kept only where the interface
+says so, and that new submissions run normally after it. On a copy that takes the
+written tail as it is (mutant row 84) it fails on ``head_not_passed_a``, and on that copy
+without the assertion its own checks fail in each dispatch-cycle write of the head.
 ``coalescing`` also leaves a completion pending for 2^16 ticks with ``TIMEOUT`` at 0
 and checks that a later ``TIMEOUT`` of 0xFFFF raises at once, which it does not if
 the timer wraps.
