@@ -185,7 +185,7 @@ The forward transform runs layers l - 1 down to 0 and the inverse runs 0 up to
 l - 1. Each layer works in place, so the layers may be grouped into passes of three
 or two in any way that keeps this order. A forward pass over layers L to L + 2 runs
 L + 2 first. The m(m - 1)/2 basis images s_j-hat(v_t), t > j, are the constant table
-of ev_twid (see ``doc/units/ev_twid.rst``). A transform of h points is (h/2) lg h
+of ev_twid (see the ev_twid chapter, Basis-image table). A transform of h points is (h/2) lg h
 butterflies.
 
 For example, FFT_8 on chunk 2 of the (24, 16) code at m = 16 has beta = omega_16 = v_4.

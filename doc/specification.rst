@@ -148,6 +148,10 @@ One struct, ``ev_pkg::ev_cfg_t``, sets every size. Two builds are shipped.
      - 16
      - 16
      - 8 or 16
+   * - ``field_poly``
+     - 0x1002D
+     - 0x1002D
+     - 0x11D at m = 8, 0x1002D at m = 16
    * - ``lanes``
      - 16
      - 4
@@ -155,7 +159,7 @@ One struct, ``ev_pkg::ev_cfg_t``, sets every size. Two builds are shipped.
    * - ``lg_n_max``
      - 12
      - 8
-     - at most m - 1
+     - 2 to m - 1, and at least 5 for ev_kes
    * - ``half_symbols``
      - 131,072
      - 4,096
@@ -163,7 +167,7 @@ One struct, ``ev_pkg::ev_cfg_t``, sets every size. Two builds are shipped.
    * - ``pbuf_symbols``
      - 65,536
      - 2,048
-     - ``half_symbols`` / 2 to ``half_symbols``
+     - ``half_symbols`` / 2 to ``half_symbols``, and at least lanes x 2^lg_n_max
    * - ``kes_max_t``
      - 256
      - 256
@@ -175,15 +179,27 @@ One struct, ``ev_pkg::ev_cfg_t``, sets every size. Two builds are shipped.
    * - reads, writes in flight
      - 64, 32
      - 64, 32
-     -
+     - at most 64, one AXI ID each
+   * - ``num_queues``
+     - 8
+     - 8
+     - 8
 
 The rule on ``half_symbols`` keeps every tile at least one bank row wide. Below it
 two rows of a narrow tile would share a bank word, which is why the 32-lane
 regression builds use 256 Ki-symbol halves.
 
 A decode tile keeps S in the parity buffer, up to N / 2 rows at the tile's width of
-half_symbols / N columns, so the buffer holds at least half of a half. ``kes_max_t`` is
-the largest n - k that REPAIR solves and sizes ev_kes's store.
+half_symbols / N columns, so the buffer holds at least half of a half. The last bound
+on ``pbuf_symbols`` keeps an ENCODE chunk of N / 2 rows at least one bank row wide.
+``kes_max_t`` is the largest n - k that REPAIR solves and sizes ev_kes's store.
+
+``ev_pkg::cfg_legal`` checks every rule of the table except the polynomial, the lower
+bound of 5 on ``lg_n_max``, the AXI address and ID widths and the reads and writes in
+flight. ev_twid stops elaboration when it has no basis-image table for the polynomial,
+and ev_kes when ``lg_n_max`` is below 5, because its store needs the rows of a
+32-point transform. The AXI address and ID widths are constants of ``ev_pkg``, whatever
+the struct holds.
 
 Storage and the bank map
 ------------------------

@@ -514,8 +514,7 @@ Every module ends with its concurrent assertions, checked in simulation with
    * - ``ev_kes``
      - At most one client on the store per cycle, every access inside the kept
        blocks, buffer-port accesses and pass requests only during a solve and never
-       during an own sweep (at the input and after the request register),
-       buffer-port accesses with the store's tile width.
+       during an own sweep, buffer-port accesses with the store's tile width.
    * - ``ev_kes_ctrl``
      - A command is legal (lg_t 1 to 8, f <= T, lg_t < lg_n < m, and 2T at most
        the store's 2 max(16, T_max) rows) and holds until ready. Every step lowers the remainder's degree, and

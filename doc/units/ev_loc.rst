@@ -346,8 +346,8 @@ Ports
      - Completion of the pass in flight.
    * - ``buf_req_valid_i``, ``buf_req_i``, ``buf_rsp_o``
      - in, in, out
-     - ev_xform's buffer port during a pass of ev_loc. Read data follows
-       ``SpadReadLatency`` cycles after the request.
+     - ev_xform's buffer port during a pass of ev_loc, from ev_seq's request
+       register. Read data follows ``SpadReadLatency`` cycles after the request.
    * - ``scale_req_valid_i``, ``scale_req_row_i``, ``scale_factor_o``
      - in, in, out
      - Scale table, eight rows per request, factors two cycles later.
@@ -443,7 +443,8 @@ Assertions
      - Property
    * - ``ev_loc``
      - Done lasts one cycle, passes only inside a command, coefficients and marks only
-       in LocRoots, ``|B|`` <= T at LocBuild, lg T < lg N <= lg_n_max, the bitmap stable
+       in LocRoots, ``|B|`` <= T at LocBuild, lg T < lg N <= lg_n_max (lg T = lg N
+       allowed for LocRoots), the bitmap stable
        while a command reads it, no table read while a table is written.
    * - ``ev_loc_ctrl``
      - No transform done outside a transform step, no Forney walk while the Forney

@@ -204,3 +204,8 @@ Assertions
 
 ev_top checks the handshake rules at its own ports: AR, AW and W each held with a
 stable payload until taken, and the AXI4-Lite B and R held until taken.
+
+It also checks the clock gating on the ports of every gated unit rather than on
+``unit_active``, so that a valid left out of an activity term shows up. No valid may
+reach a unit while its enable is low, and no handshake or pulse of the unit's own
+outputs may happen then, because a gated unit would miss the one and repeat the other.

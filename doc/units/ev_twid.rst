@@ -72,7 +72,7 @@ Pipeline
    * - t + 1
      - The table rows of the (up to) three layers are selected. Each factor ANDs
        its point bits with its layer's row and XORs the m terms in a tree of depth
-       four. The factors are registered.
+       lg m (four at m = 16). The factors are registered.
    * - t + 2
      - ``twid_rsp_o`` holds the seven factors.
 

@@ -825,6 +825,6 @@ one with ev_fix at 8 lanes and latencies 1, 1, 1 has not been run with it.
 
 At the top level, with ev_top's ``XformRunBeats`` = 32, ``make tb-test-encode_perf``
 gives 4.911 data symbols per cycle on (1024, 960) (4.552 with single beats), and
-``make tb-test-host_write_out`` gives 0.518 write-out beats per cycle while write-out
+``make tb-test-host_write_out`` gives 0.519 write-out beats per cycle while write-out
 runs (0.198 before) with a mean burst of 19.87 beats (1.00 before). Its rows are 32
 beats, and the bursts of rows that cross a 4 KiB page are split there.
