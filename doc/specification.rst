@@ -89,7 +89,7 @@ Units
      - AXI4 reads with 64 in flight: descriptors, pointer lists, shard data with
        realignment, 4 KiB splits, zero fill, all-zero detection, discard of a
        stopped job's beats
-     - pointer table (n x 64 bits), ID context table
+     - pointer table (2^lg_n_max x 64 bits), ID context table
    * - ev_wdma
      - AXI4 writes with 32 in flight: parity and corrected rows, status arrays,
        completion records, WSTRB realignment, SLVERR propagation, drain on abort
@@ -263,10 +263,15 @@ These rules hold for the decode jobs:
 * The refill of a half and the write-out of its corrected rows touch disjoint rows,
   because loads skip rows in B and the write-out reads only rows in B. ev_spad cannot
   see B, so the check sits in ``ev_top_rows_check``, which the top-level testbench binds
-  into ev_top at every configuration. In a decode job it asserts that every scratchpad write of ev_rdma lands
-  in a row outside B and every scratchpad read of ev_wdma is of a row in B, with B as
-  the bitmap holds it in that cycle, and that no write-out reads a row that the refill
-  has written since its half left the array.
+  into ev_top at every configuration. In a RECOVER or REPAIR job it asserts that every
+  scratchpad write of ev_rdma lands in a row outside B and every scratchpad read of
+  ev_wdma is of a row in B, with B as the bitmap holds it in that cycle, that no
+  write-out reads a row that the refill has written since its half left the array, and
+  that every write-out from the scratchpad has ``only_bad`` set. The refill check lets
+  through a row that ev_loc marked while the half was away from the array. A REPAIR
+  solve waits for the write-out but not for the refill, so a beat that ev_rdma walked
+  before its row was marked can still land, and the reload after the solve replaces
+  the half's contents.
 * When a REPAIR solve grows B, the root search and the locator rebuild run in ev_loc's
   own store, so neither scratchpad half is touched. The other half may hold the
   prefetched next tile or corrected rows not yet written out, and the failed tile is

@@ -75,6 +75,9 @@ Structure
 Job flow
 --------
 
+The job state machine of ``ev_seq_job`` has the states below. The RTL names them
+``StIdle``, ``StDecode`` and so on, and this chapter uses the short names.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 84

@@ -318,7 +318,7 @@ costs one cycle per missed lookup.
 At the top level with ev_top's ``XformRunBeats`` = 32, ``make tb-test-host_write_out``
 gives 0.519 write-out beats per cycle while the write-out runs (0.518 before the
 port-to-port registers), against 0.198 with single beats, and RECOVER (4096, 2048) with 4 KiB shards, whose rows come from the scratchpad,
-takes 6,127,617 cycles in ``make tb-test-recover_perf``, 1.059 times its bound
+takes 6,127,725 cycles in ``make tb-test-recover_perf`` on the current tree, 1.059 times its bound
 (6,123,109 before the port-to-port registers, 6,136,889 before the runs of beats).
 
 Storage
