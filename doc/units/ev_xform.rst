@@ -790,13 +790,13 @@ drain, on passes over a whole scratchpad half, measured by
      - 16.00
      - 15.97
      - 16.00
-     - 15.96
+     - 15.95
      - 16
    * - one layer
      - 8.00
      - 7.97
      - 8.00
-     - 7.96
+     - 7.95
      - 8
    * - two layers at 0, write-out
      - 15.77
