@@ -320,7 +320,7 @@ target that measured each one, are in the README.
        column costs four 2,048-point transforms.
    * - 64 idle cycles to every datapath enable low, idle quiesce accepted within
        256 cycles
-     - per-unit idle flags, one counter, no drain when idle
+     - an activity flag and a six-bit counter per unit, no drain when idle
    * - 360 MHz on ASAP7
      - GF multiply and XOR over two stages, registered SRAM outputs, the bank
        crossbar in its own stage
