@@ -618,9 +618,9 @@ shard write burst of the job.
 Timing
 ------
 
-Consecutive passes of one transform follow each other with one idle cycle between
-``pass_done`` and the next ``pass_valid_o``. A chunk enters the array in three
-cycles:
+Consecutive passes of one transform follow each other closely. The next
+``pass_valid_o`` rises in the cycle after ``pass_done``, which is the first cycle in
+which ev_xform takes a pass again. A chunk enters the array in three cycles:
 
 .. list-table::
    :header-rows: 1
