@@ -75,6 +75,9 @@ Structure
 Job flow
 --------
 
+The job state machine of ``ev_seq_job`` has the states below. The RTL names them
+``StIdle``, ``StDecode`` and so on, and this chapter uses the short names.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 84
@@ -615,9 +618,9 @@ shard write burst of the job.
 Timing
 ------
 
-Consecutive passes of one transform follow each other with one idle cycle between
-``pass_done`` and the next ``pass_valid_o``. A chunk enters the array in three
-cycles:
+Consecutive passes of one transform follow each other closely. The next
+``pass_valid_o`` rises in the cycle after ``pass_done``, which is the first cycle in
+which ev_xform takes a pass again. A chunk enters the array in three cycles:
 
 .. list-table::
    :header-rows: 1
