@@ -637,7 +637,8 @@ on the AXI4 manager, when any of these holds:
 * the shard length is zero, odd or greater than 2^20;
 * the pointer-list address is not a multiple of 8;
 * DELTA with a delta index of k or more, or with an odd new-data address;
-* REPAIR with T greater than 256.
+* REPAIR with T greater than the build's solver limit (``kes_max_t`` of the
+  configuration, 256 in both shipped builds).
 
 RECOVER and REPAIR also count the erased shards once the pointer list has been read.
 With more than T erased the job completes as INVALID, and only the pointer list has
@@ -710,9 +711,9 @@ VERIFY completes OK when every column is a codeword and MISMATCH otherwise. On a
 MISMATCH it reports the shards that it locates as suspects, and sets UNLOCATED when a
 failing column could not be explained. The columns are taken in order. A column that
 is not a codeword is first tested with the suspects found so far as erasures, and is
-solved for new suspects only when they do not explain it. With at most min(T, 256) / 2
-bad shards the suspects are exactly the bad shards. Beyond that they are those of the
-reference model. There are never more than T suspects, because a larger set cannot
+solved for new suspects only when they do not explain it. With at most
+min(T, ``kes_max_t``) / 2 bad shards the suspects are exactly the bad shards. Beyond
+that they are those of the reference model. There are never more than T suspects, because a larger set cannot
 be used as erasures: a solve whose roots would take the suspects past T adds none of
 them, and its column counts as unlocated.
 

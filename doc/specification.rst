@@ -179,7 +179,7 @@ One struct, ``ev_pkg::ev_cfg_t``, sets every size. Two builds are shipped.
    * - reads, writes in flight
      - 64, 32
      - 64, 32
-     - at most 64, one AXI ID each
+     - 2 to 2^ID width (64), one AXI ID each
    * - ``num_queues``
      - 8
      - 8
@@ -195,8 +195,7 @@ on ``pbuf_symbols`` keeps an ENCODE chunk of N / 2 rows at least one bank row wi
 ``kes_max_t`` is the largest n - k that REPAIR solves and sizes ev_kes's store.
 
 ``ev_pkg::cfg_legal`` checks every rule of the table except the polynomial, the lower
-bound of 5 on ``lg_n_max``, the AXI address and ID widths and the reads and writes in
-flight. ev_twid stops elaboration when it has no basis-image table for the polynomial,
+bound of 5 on ``lg_n_max`` and the AXI address and ID widths. ev_twid stops elaboration when it has no basis-image table for the polynomial,
 and ev_kes when ``lg_n_max`` is below 5, because its store needs the rows of a
 32-point transform. The AXI address and ID widths are constants of ``ev_pkg``, whatever
 the struct holds.

@@ -507,7 +507,7 @@ module ev_loc #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept && cmd_i.op == ev_pkg::LocBuild |-> 32'(bad_count_i) <= (1 << cmd_i.lg_t))
   else $error("ev_loc: more bad rows than n - k");
-  // LocRoots uses lg T only for its bound on |B|, which VERIFY lifts with lg T = lg N
+  // LocRoots uses lg T only for its bound on |B|, so lg T may equal lg N there
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept |-> (cmd_i.lg_t < cmd_i.lg_n ||
                   cmd_i.op == ev_pkg::LocRoots && cmd_i.lg_t == cmd_i.lg_n) &&

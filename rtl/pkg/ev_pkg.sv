@@ -122,7 +122,9 @@ package ev_pkg;
         (cfg.pbuf_symbols >= (2 * cfg.lanes) << (cfg.lg_n_max - 1)) &&
         (cfg.kes_max_t >= 1) && (cfg.kes_max_t <= 256) &&
         ((cfg.kes_max_t & (cfg.kes_max_t - 1)) == 0) &&
-        (cfg.axi_data_width == 512) && (cfg.num_queues == NumQueues);
+        (cfg.axi_data_width == 512) && (cfg.num_queues == NumQueues) &&
+        (cfg.max_reads >= 2) && (cfg.max_reads <= (1 << cfg.axi_id_width)) &&
+        (cfg.max_writes >= 2) && (cfg.max_writes <= (1 << cfg.axi_id_width));
   endfunction
 
   // Bank map
