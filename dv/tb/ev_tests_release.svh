@@ -396,12 +396,61 @@ class ev_test_release_repair_far extends ev_repair_test;
   endtask
 endclass
 
+// REPAIR over three tiles whose bad shards are located in tile 0 and are bad again in
+// tiles 1 and 2, so that the rows that ev_loc marks in tile 0 come back in the tiles
+// loaded into the other half meanwhile, with one more bad shard found in tile 2. Every
+// output byte, the status array and the codeword check of the scoreboard apply.
+class ev_test_release_repair_located_rows extends ev_repair_test;
+  int unsigned stripes = 4;
+
+  function new(ev_env env);
+    super.new(env, "release_repair_located_rows");
+    budget = 8_000_000;
+  endfunction
+
+  virtual task body();
+    ev_job jobs[$];
+    int unsigned planted[$][$];
+    start_host();
+    for (int unsigned i = 0; i < stripes; i++) begin
+      int unsigned columns = model.half_symbols >> ev_job_model::lg_ceil(64);
+      int unsigned chosen[$];
+      int unsigned early[$];
+      int unsigned late[$];
+      ev_job job = stripe_job(
+          $sformatf(
+              "located_rows%0d", i
+          ),
+          ev_pkg::OpRepair,
+          64,
+          4,
+          3 * columns * model.symbol_bytes()
+      );
+      pick(0, 63, 4, chosen);
+      erase_shards(job, chosen);
+      pick_errors(job, 4, early);
+      late.push_back(early.pop_back());
+      plant(job, early, SpreadOneColumn);
+      plant(job, early, spread_e'(i % 3), columns);
+      plant(job, early, SpreadSomeColumns, 2 * columns);
+      plant(job, late, SpreadSomeColumns, 2 * columns);
+      early.push_back(late[0]);
+      host.submit(job, i % ev_pkg::NumQueues);
+      jobs.push_back(job);
+      planted.push_back(early);
+    end
+    host.wait_done(budget);
+    foreach (jobs[i]) expect_repaired(jobs[i], planted[i]);
+  endtask
+endclass
+
 function automatic ev_test_base create_release_test(string test_name, ev_env env);
   ev_test_release_recover_last_look recover_last_look;
   ev_test_release_repair_solve_end repair_solve_end;
   ev_test_release_verify_solve_end verify_solve_end;
   ev_test_release_fetch_error_abort fetch_error_abort;
   ev_test_release_repair_far repair_far;
+  ev_test_release_repair_located_rows repair_located_rows;
   case (test_name)
     "release_recover_last_look": begin
       recover_last_look = new(env);
@@ -422,6 +471,10 @@ function automatic ev_test_base create_release_test(string test_name, ev_env env
     "release_repair_far": begin
       repair_far = new(env);
       return repair_far;
+    end
+    "release_repair_located_rows": begin
+      repair_located_rows = new(env);
+      return repair_located_rows;
     end
     default: return null;
   endcase

@@ -53,7 +53,7 @@ TB_TESTS += stop_states_encode stop_states_delta stop_states_verify stop_states_
 TB_TESTS += mixed_random host_addresses scheduler_enable decode_read_errors abort_rules \
 	delta_read_errors
 TB_TESTS += release_recover_last_look release_repair_solve_end release_verify_solve_end \
-	release_fetch_error_abort release_repair_far
+	release_fetch_error_abort release_repair_far release_repair_located_rows
 TB_TEST_RUNS = $(addprefix tb-test-,$(TB_TESTS))
 
 .PHONY: tb-selftest tb-test $(TB_TEST_RUNS)
