@@ -136,6 +136,9 @@ virtual class ev_release_stop_sweep extends ev_stop_states_test;
         "MEASURE %s: %0d of %0d pulse positions hit (missed:%s), %0d copies, %0d pulses with the runner in %s, %0d not stopped",
         name, hits, sweep_last - sweep_first + 1, (missed == "") ? " none" : missed, copies - 1,
         in_target, target_label, unstopped);
+    if (2 * hits < sweep_last - sweep_first + 1) begin
+      ev_tb_log::error(name, $sformatf("only %0d pulse positions of the window hit", hits));
+    end
     foreach (summary[i]) ev_tb_log::info(name, summary[i]);
   endtask
 endclass
@@ -211,6 +214,7 @@ class ev_test_release_fetch_error_abort extends ev_test_base;
   endtask
 
   virtual task body();
+    int unsigned dispatched = 0;
     host.setup();
     foreach (delays[round]) begin
       int unsigned queue = 1 + round % (ev_pkg::NumQueues - 1);
@@ -245,6 +249,7 @@ class ev_test_release_fetch_error_abort extends ev_test_base;
       env.wait_cycles(2_000);
 
       if (broken.done) begin
+        dispatched++;
         ev_tb_log::info(name, $sformatf(
                         "round %0d: ABORT written %0d cycles after the long record, FETCH_ERROR record %0d cycles after the write, ABORT_DONE seen %0d after it",
                         round,
@@ -321,6 +326,13 @@ class ev_test_release_fetch_error_abort extends ev_test_base;
                          behind.done ? behind.seen_status.name() : "has no record"
                          ));
       end
+    end
+
+    // A change of timing that moved every round to one side would leave a case untried
+    $display("MEASURE %s: %0d rounds with the error dispatched before the abort, %0d without",
+             name, dispatched, delays.size() - dispatched);
+    if (dispatched == 0 || dispatched == delays.size()) begin
+      ev_tb_log::error(name, "the rounds did not fall on both sides of the dispatch");
     end
   endtask
 endclass
