@@ -13,10 +13,10 @@ TB_TIMEOUT_repair_random = 1800
 # The decode stop-state tests take 420 to 440 s of CPU
 TB_TIMEOUT_stop_states_recover = 1800
 TB_TIMEOUT_stop_states_repair = 1800
-# The release sweeps run 18 copies of a decode stripe each
-TB_TIMEOUT_release_recover_last_look = 1800
-TB_TIMEOUT_release_repair_solve_end = 1800
-TB_TIMEOUT_release_verify_solve_end = 1800
+# The edge sweeps run 18 copies of a decode stripe each
+TB_TIMEOUT_recover_stop_last_chunk = 1800
+TB_TIMEOUT_repair_stop_solve_end = 1800
+TB_TIMEOUT_verify_stop_solve_end = 1800
 # An elaboration $fatal (an illegal configuration) must stop the build despite -Wno-fatal.
 # Verilator's push-down of selects takes half the conversion time of the whole engine and
 # is left out.
@@ -52,8 +52,8 @@ TB_TESTS += stop_states_encode stop_states_delta stop_states_verify stop_states_
 	stop_states_repair stop_states_repair_solve stop_states_reset
 TB_TESTS += mixed_random host_addresses scheduler_enable decode_read_errors abort_rules \
 	delta_read_errors
-TB_TESTS += release_recover_last_look release_repair_solve_end release_verify_solve_end \
-	release_fetch_error_abort release_repair_far release_repair_located_rows
+TB_TESTS += recover_stop_last_chunk repair_stop_solve_end verify_stop_solve_end \
+	fetch_error_abort repair_far_beyond repair_located_rows
 TB_TEST_RUNS = $(addprefix tb-test-,$(TB_TESTS))
 
 .PHONY: tb-selftest tb-test $(TB_TEST_RUNS)

@@ -1,4 +1,4 @@
-// Stops and stripes aimed at the release rules: no corrupted or non-codeword write, no
+// Stops and stripes aimed at the worst outcomes: no corrupted or non-codeword write, no
 // lost or repeated job, no hang and no write after an acknowledged abort
 
 // Aborts copies of one template so that the stop pulse falls on every cycle of a window
@@ -6,7 +6,7 @@
 // before ABORT_DONE, no write after it or after the record, written lines the model's
 // or the old ones, inputs kept, the next job and the job beside it right) and the
 // scoreboard's. The stop-state tests aim at the middle of a state instead.
-virtual class ev_release_stop_sweep extends ev_stop_states_test;
+virtual class ev_edge_stop_sweep extends ev_stop_states_test;
   // Window of stop pulses, in cycles from the target span's first cycle
   int sweep_first = -8;
   int sweep_last = 8;
@@ -144,9 +144,9 @@ virtual class ev_release_stop_sweep extends ev_stop_states_test;
 endclass
 
 // RECOVER: the first chunk of the last decode tile, entered from CmpIdle
-class ev_test_release_recover_last_look extends ev_release_stop_sweep;
+class ev_test_recover_last_look extends ev_edge_stop_sweep;
   function new(ev_env env);
-    super.new(env, "release_recover_last_look", ev_pkg::OpRecover);
+    super.new(env, "recover_stop_last_chunk", ev_pkg::OpRecover);
     target_label = "CmpFwdLook of the last tile";
   endfunction
 
@@ -156,9 +156,9 @@ class ev_test_release_recover_last_look extends ev_release_stop_sweep;
 endclass
 
 // REPAIR: the end of the first solve, where the runner leaves CmpKes
-class ev_test_release_repair_solve_end extends ev_release_stop_sweep;
+class ev_test_repair_solve_end extends ev_edge_stop_sweep;
   function new(ev_env env);
-    super.new(env, "release_repair_solve_end", ev_pkg::OpRepair);
+    super.new(env, "repair_stop_solve_end", ev_pkg::OpRepair);
     target_label = "CmpRoots after the first solve";
     sweep_first  = -10;
   endfunction
@@ -169,9 +169,9 @@ class ev_test_release_repair_solve_end extends ev_release_stop_sweep;
 endclass
 
 // VERIFY: the end of the first solve, where the runner leaves VerKes
-class ev_test_release_verify_solve_end extends ev_release_stop_sweep;
+class ev_test_verify_solve_end extends ev_edge_stop_sweep;
   function new(ev_env env);
-    super.new(env, "release_verify_solve_end", ev_pkg::OpVerify);
+    super.new(env, "verify_stop_solve_end", ev_pkg::OpVerify);
     target_label = "VerRoots after the first solve";
     sweep_first  = -10;
   endfunction
@@ -190,13 +190,13 @@ endclass
 // the failed slot. An error dropped before its dispatch leaves the head on its slot,
 // which then runs once the fetch works. Either way the descriptor behind runs exactly
 // once when the queue is enabled again.
-class ev_test_release_fetch_error_abort extends ev_test_base;
+class ev_test_fetch_error_abort extends ev_test_base;
   // ABORT write delays after the long job's record. The failed fetch is dispatched
   // about 195 cycles after it, and its record is in flight for 200 more.
   int unsigned delays[$] = '{0, 100, 180};
 
   function new(ev_env env);
-    super.new(env, "release_fetch_error_abort");
+    super.new(env, "fetch_error_abort");
     budget = 3_000_000;
     for (int unsigned delay = 186; delay <= 206; delay++) delays.push_back(delay);
     delays.push_back(260);
@@ -342,12 +342,12 @@ endclass
 // the whole tile. Stripes of four tiles get two errors in tile 0 and a tile 2 past the
 // bound, so that they fail after writing. Whatever each stripe ends as, the scoreboard
 // holds every column that it wrote to be a codeword.
-class ev_test_release_repair_far extends ev_repair_test;
+class ev_test_repair_far extends ev_repair_test;
   int unsigned stripes = 36;
   int unsigned long_stripes = 4;
 
   function new(ev_env env);
-    super.new(env, "release_repair_far");
+    super.new(env, "repair_far_beyond");
     budget = 8_000_000;
     void'($value$plusargs("stripes=%d", stripes));
   endfunction
@@ -412,11 +412,11 @@ endclass
 // tiles 1 and 2, so that the rows that ev_loc marks in tile 0 come back in the tiles
 // loaded into the other half meanwhile, with one more bad shard found in tile 2. Every
 // output byte, the status array and the codeword check of the scoreboard apply.
-class ev_test_release_repair_located_rows extends ev_repair_test;
+class ev_test_repair_located_rows extends ev_repair_test;
   int unsigned stripes = 4;
 
   function new(ev_env env);
-    super.new(env, "release_repair_located_rows");
+    super.new(env, "repair_located_rows");
     budget = 8_000_000;
   endfunction
 
@@ -456,35 +456,35 @@ class ev_test_release_repair_located_rows extends ev_repair_test;
   endtask
 endclass
 
-function automatic ev_test_base create_release_test(string test_name, ev_env env);
-  ev_test_release_recover_last_look recover_last_look;
-  ev_test_release_repair_solve_end repair_solve_end;
-  ev_test_release_verify_solve_end verify_solve_end;
-  ev_test_release_fetch_error_abort fetch_error_abort;
-  ev_test_release_repair_far repair_far;
-  ev_test_release_repair_located_rows repair_located_rows;
+function automatic ev_test_base create_edge_test(string test_name, ev_env env);
+  ev_test_recover_last_look recover_last_look;
+  ev_test_repair_solve_end repair_solve_end;
+  ev_test_verify_solve_end verify_solve_end;
+  ev_test_fetch_error_abort fetch_error_abort;
+  ev_test_repair_far repair_far;
+  ev_test_repair_located_rows repair_located_rows;
   case (test_name)
-    "release_recover_last_look": begin
+    "recover_stop_last_chunk": begin
       recover_last_look = new(env);
       return recover_last_look;
     end
-    "release_repair_solve_end": begin
+    "repair_stop_solve_end": begin
       repair_solve_end = new(env);
       return repair_solve_end;
     end
-    "release_verify_solve_end": begin
+    "verify_stop_solve_end": begin
       verify_solve_end = new(env);
       return verify_solve_end;
     end
-    "release_fetch_error_abort": begin
+    "fetch_error_abort": begin
       fetch_error_abort = new(env);
       return fetch_error_abort;
     end
-    "release_repair_far": begin
+    "repair_far_beyond": begin
       repair_far = new(env);
       return repair_far;
     end
-    "release_repair_located_rows": begin
+    "repair_located_rows": begin
       repair_located_rows = new(env);
       return repair_located_rows;
     end
