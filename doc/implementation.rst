@@ -232,9 +232,11 @@ of any path at the slow corner, and BC hold the worst hold slack at the fast cor
 Cells are counted after the buffering of How timing is measured, and flops are every
 register of the netlist that is not a macro. Every figure comes from one run of the
 target in the first column on the RTL in the second. ``560b336`` is the tree of the
-ev_xform and ev_wdma rows, ``d93955c`` an earlier one from before the registers added at
-the layout cuts, and "before decode" the RTL before ev_loc, ev_kes, ev_fix and ev_pwr
-were added.
+ev_xform and ev_wdma rows, and the other unit rows ran on the main line as it stood just
+before each run. ``c34f7f3`` has the RTL of ``560b336``. ``be6fc42`` differs from it
+only in ev_csr_queue (a tail written back in the head's dispatch cycle), and
+``c89bc15`` also in a configuration rule of ``ev_pkg``. "Before decode" is the RTL
+before ev_loc, ev_kes, ev_fix and ev_pwr were added.
 ``synth-unit-xform`` and ``synth-unit-wdma`` build their units with write-out runs of
 32 beats, as ev_top does at the default build, and ``synth-unit-rdma`` and
 ``synth-unit-loc`` synthesize their units module by module (``SYN_UNIT_PARAMS`` and
@@ -273,7 +275,7 @@ changes will move every figure.
      - 1,936
      - 37
    * - ``synth-unit-spad``
-     - ``d93955c``
+     - ``c34f7f3``
      - 94,206
      - 7,426
      - 1,280
@@ -282,23 +284,23 @@ changes will move every figure.
      - 1,763
      - 18
    * - ``synth-unit-seq``
-     - ``d93955c``
-     - 115,829
-     - 8,794
+     - ``c89bc15``
+     - 118,030
+     - 10,187
      - 256
-     - 58,122
-     - 525
-     - 1,756
-     - 8
+     - 58,813
+     - 1,149
+     - 1,761
+     - 18
    * - ``synth-unit-rdma``
-     - ``d93955c``
-     - 104,141
-     - 17,260
+     - ``c34f7f3``
+     - 115,578
+     - 19,086
      - 16
-     - 25,326
-     - 878
-     - 1,130
-     - 36
+     - 26,932
+     - 1,143
+     - 1,233
+     - 31
    * - ``synth-unit-wdma``
      - ``560b336``
      - 75,553
@@ -309,16 +311,16 @@ changes will move every figure.
      - 1,026
      - 37
    * - ``synth-unit-csr``
-     - ``d93955c``
-     - 26,749
+     - ``c89bc15``
+     - 29,141
      - 5,572
      - 0
-     - 4,079
-     - 954
-     - 1,800
+     - 4,292
+     - 1,147
+     - 1,659
      - 31
    * - ``synth-unit-twid``
-     - ``d93955c``
+     - ``c34f7f3``
      - 4,431
      - 616
      - 0
@@ -327,7 +329,7 @@ changes will move every figure.
      - 2,269
      - 47
    * - ``synth-unit-pwr``
-     - ``d93955c``
+     - ``c34f7f3``
      - 305
      - 65
      - 0
@@ -336,25 +338,25 @@ changes will move every figure.
      - 2,469
      - 31
    * - ``synth-unit-loc``
-     - ``d93955c``
-     - 178,949
+     - ``be6fc42``
+     - 184,549
      - 10,230
      - 288
-     - 70,923
-     - 1,069
-     - 1,069
-     - -1.9
+     - 71,384
+     - 1,029
+     - 1,029
+     - 1.4
    * - ``synth-unit-kes``
-     - ``d93955c``
-     - 69,683
-     - 7,089
+     - ``c34f7f3``
+     - 67,746
+     - 6,351
      - 64
-     - 20,333
-     - 1,466
-     - 1,792
-     - -1.9
+     - 19,959
+     - 1,260
+     - 1,902
+     - 1.4
    * - ``synth-unit-fix``
-     - ``d93955c``
+     - ``c34f7f3``
      - 36,484
      - 3,422
      - 0
@@ -364,14 +366,10 @@ changes will move every figure.
      - 47
 
 The ``make synth`` row was timed with the resizer's pre-placement buffering, before the
-trees of ``syn/fanout.tcl``, and the ``synth-unit-seq`` row with a first version of them
-that split only the nets over 16 loads. That left no net over its limits in ev_seq, and
-its timing step was not repeated because it takes 52 minutes (see below). The units were
-synthesized with two threads each, niced, on the shared machine (a load average of 9 to
-20 on eight cores), one at a time except that the ev_spad and ev_seq runs overlapped and
-the timing step of ev_seq ran beside the later units. Every unit run on ``d93955c``
-meets 360 MHz at the slow corner, with at least 525 ps (19 % of the cycle) left before
-wires are added.
+trees of ``syn/fanout.tcl``. Every unit row was timed with the trees and the hold repair
+of How timing is measured. Every unit passes its target's checks with no pin over its
+slew or capacitance limit, and meets 360 MHz at the slow corner with at least
+829 ps (ev_wdma, 30 % of the cycle) left before wires are added.
 
 ``synth-unit-xform`` and ``synth-unit-wdma`` ran on ``560b336`` with the trees of
 ``syn/fanout.tcl``, one after the other with one thread each (``SYN_THREADS=1``), niced,
@@ -409,6 +407,99 @@ resizer's pre-placement buffering, which buffers every net of the design, so the
 counts of the two rows are not comparable. ev_wdma has grown since ``4fb3d85`` from
 9,005 to 12,605 flops, and its worst slack has gone from +44 ps to +829 ps.
 
+The other units ran the same way, one target at a time with one thread each, niced,
+beside two layout runs and other builds at a load average of 10 to 18. A target was
+started only at a load average under 15.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 11 12 19 12 18 12
+
+   * - Target
+     - RTL
+     - Wall time
+     - Yosys synthesis, wall time and peak
+     - Largest process
+     - Fanout trees
+     - Buffering, sizing and hold repair
+   * - ``synth-unit-spad``
+     - ``c34f7f3``
+     - 2 min 54 s
+     - 1 min 54 s, 398 MiB
+     - 858 MiB
+     - 5,058 buffers on 2,404 nets
+     - 20 s
+   * - ``synth-unit-seq``
+     - ``c89bc15``
+     - 9 min 44 s
+     - 6 min 27 s, 2,964 MiB
+     - 2,964 MiB
+     - 1,393 buffers on 618 nets
+     - 2 min 19 s
+   * - ``synth-unit-rdma``
+     - ``c34f7f3``
+     - 7 min 45 s
+     - 6 min 38 s, 711 MiB
+     - 1,002 MiB
+     - 1,244 buffers on 75 nets
+     - 21 s
+   * - ``synth-unit-csr``
+     - ``c89bc15``
+     - 1 min 14 s
+     - 45 s, 235 MiB
+     - 460 MiB
+     - 201 buffers on one net
+     - 6 s
+   * - ``synth-unit-twid``
+     - ``c34f7f3``
+     - 23 s
+     - 8 s, 164 MiB
+     - 313 MiB
+     - none
+     - 1 s
+   * - ``synth-unit-pwr``
+     - ``c34f7f3``
+     - 14 s
+     - 2 s, 159 MiB
+     - 302 MiB
+     - 5 buffers on one net
+     - under 1 s
+   * - ``synth-unit-loc``
+     - ``be6fc42``
+     - 7 min 55 s
+     - 4 min 25 s, 444 MiB
+     - 1,337 MiB
+     - 165 buffers on 40 nets
+     - 2 min 13 s, 2,048 hold buffers
+   * - ``synth-unit-kes``
+     - ``c34f7f3``
+     - 3 min 4 s
+     - 1 min 53 s, 356 MiB
+     - 633 MiB
+     - 20 buffers on 2 nets
+     - 31 s, 512 hold buffers
+   * - ``synth-unit-fix``
+     - ``c34f7f3``
+     - 2 min 1 s
+     - 53 s, 229 MiB
+     - 518 MiB
+     - 2 buffers on one net
+     - 41 s
+
+These rows replace earlier ones on ``d93955c``, a tree from before the registers added
+at the layout cuts. ev_twid, ev_pwr, ev_fix and ev_spad give the figures of their
+``d93955c`` rows to the last cell and picosecond. The one change to ev_spad since then
+applies only where a DMA beat takes more than one step, which it does not in the
+default build. The RTL of ev_loc has not changed either (the package has only gained a
+parameter and configuration rules), and its 5,600 more cells include the 2,048 hold
+buffers that the ``d93955c`` run did not have (it ended at -1.9 ps of hold). ev_kes has
+738 fewer flops than on ``d93955c`` and 1,937 fewer cells with its 512 hold buffers,
+and its worst slack has gone from +1,466 ps to +1,260 ps. ev_rdma has grown from
+104,141 to 115,578 cells and from 17,260 to 19,086 flops, and its worst slack from
++878 ps to +1,143 ps. ev_seq has grown from 8,794 to 10,187 flops, and its worst slack
+from +525 ps to +1,149 ps. ev_csr keeps its 5,572 flops, and its worst slack has gone
+from +954 ps to +1,147 ps.
+
 .. list-table::
    :header-rows: 1
    :widths: 14 34 34 18
@@ -434,21 +525,21 @@ counts of the two rows are not comparable. ev_wdma has grown since ``4fb3d85`` f
      - ``u_spad.g_half[1].u_bank_array.bank_addr_q[239]``
      - 1,763
    * - ev_seq
-     - ``decode_bits_i[2753]``
-     - ``decode_bits_o[1695]``
-     - 525
+     - a register that synthesis named ``u_seq.u_decode.last_tile_o[0]`` (``last_tile_q``)
+     - ``pass_valid_o``
+     - 1,149
    * - ev_seq, reg to reg
-     - ``u_seq.u_status.position_q[1]``
-     - ``u_seq.u_status.bytes_q[121]``
-     - 1,756
+     - ``u_seq.u_pbuf.u_array.count_reads_o[2]``
+     - ``u_seq.u_pbuf.u_array.count_reads_o[31]``
+     - 1,761
    * - ev_rdma
-     - ``m_axi_rsp_i[532]``
-     - ``desc_req_ready_o``
-     - 878
+     - ``desc_req_valid_i``
+     - ``u_rdma.u_walk.credit_q[0]``
+     - 1,143
    * - ev_rdma, reg to reg
-     - ``u_rdma.u_ret.u_r_fifo.entries_q[1][516]``
-     - ``u_rdma.count_q[23]``
-     - 1,130
+     - a register that synthesis named ``u_rdma.job_n[0]`` (``ctx_q.n``)
+     - ``u_rdma.u_ptab.bad_rows_o[2699]``
+     - 1,233
    * - ev_wdma
      - ``u_wdma.u_front.take_slot_o[0]``
      - ``status_ready_o``
@@ -458,13 +549,13 @@ counts of the two rows are not comparable. ev_wdma has grown since ``4fb3d85`` f
      - ``u_wdma.u_addr.run_line_q[57]``
      - 1,026
    * - ev_csr
-     - ``axil_req_i[1]``
-     - ``axil_pending_o``
-     - 954
+     - ``hold_i``
+     - ``u_fetch.fetch_req_o[16]``
+     - 1,147
    * - ev_csr, reg to reg
-     - ``u_sched.last_q[0]``
-     - ``g_queue[4].u_queue.fetch_slot_o[2]``
-     - 1,800
+     - ``g_queue[7].u_queue.fetch_slot_o[1]``
+     - ``g_queue[7].u_queue.fetch_addr_o[63]``
+     - 1,659
    * - ev_twid
      - ``twid_req_i[19]``
      - a register that synthesis renamed (``_8381_``)
@@ -482,21 +573,21 @@ counts of the two rows are not comparable. ev_wdma has grown since ``4fb3d85`` f
      - ``linger_q[52]``
      - 2,469
    * - ev_loc
-     - ``u_loc.u_ctrl.level_o[1]``
-     - ``u_loc.u_store.g_array[3].u_array.bank_addr_q[135]``
-     - 1,069
+     - a register that synthesis named ``u_loc.u_ctrl.step_o[1]`` (``state_q``)
+     - ``u_loc.u_store.g_array[0].u_array.bank_addr_q[144]``
+     - 1,029
    * - ev_loc, reg to reg
-     - ``u_loc.u_ctrl.level_o[1]``
-     - ``u_loc.u_store.g_array[3].u_array.bank_addr_q[135]``
-     - 1,069
+     - ``u_loc.u_ctrl.step_o[1]``
+     - ``u_loc.u_store.g_array[0].u_array.bank_addr_q[144]``
+     - 1,029
    * - ev_kes
-     - ``cmd_valid_i``
-     - a register that synthesis renamed (``_123685_``)
-     - 1,466
+     - ``buf_req_bits_i[599]``
+     - ``u_kes.u_store.bank_wdata_q[326]``
+     - 1,260
    * - ev_kes, reg to reg
-     - ``u_kes.u_ctrl.lambda_lg_half_o[1]``
-     - ``u_kes.u_sweep.groups_q[4]``
-     - 1,792
+     - ``u_kes.u_sweep.req_valid_o``
+     - ``u_kes.u_store.bank_wdata_q[409]``
+     - 1,902
    * - ev_fix
      - ``cfg_bits_i[21]``
      - ``u_fix.candidate_q[40]``
@@ -515,25 +606,34 @@ platform's adder map is switched off, see Flow settings). In ev_xform the worst 
 selects a mask bit from the 4,096 bits of ``bad_rows_i`` through 12 gates, and the worst
 register-to-register path has 16 cells, 4 of them buffers.
 
-``synth-unit-loc`` and ``synth-unit-kes`` fail their hold check at the fast corner by
-1.9 ps. In both, the write-data register of a store bank
-(``u_loc.u_store.g_array[0].u_array.bank_wdata_q`` and ``u_kes.u_store.bank_wdata_q``, a
-``DFFHQx4_ASAP7_75t_R`` with 48.1 ps from clock to output) drives a ``fakeram_512x8``
-write-data pin directly, and the fakeram library asks for 50 ps of hold at every
-corner. The clock is ideal at this stage, so the figure only says that the path has no
-margin of its own. ev_seq (8 ps) and ev_spad (18 ps) have the same register-to-macro
-path with a little more. The earlier ``synth-unit-kes`` figure of 8 ps on the same path
-came after the resizer's pre-placement sizing of every driver. The layout flow repairs
-hold after clock tree synthesis with 20 ps to spare (see Floorplan of a part). The RTL
-is not changed for it, because a register that feeds a RAM pin directly is the intended
-structure and no register or stage split adds hold margin.
+The slowest register-to-register paths of the other units are in ev_loc and ev_rdma. In
+ev_loc the state register of ev_loc_ctrl reaches a bank address register of the store
+through ev_loc_fill and the store, 38 cells of which 10 are buffers. In ev_rdma the
+job's n (``ctx_q.n``) goes through 13 gates in ev_rdma and 18 cells of the pointer
+table, 5 of them buffers, into a bit of the bad-row bitmap.
 
-``synth-unit-seq`` spends 27 of the 52 minutes of its timing step in the first arrival
-search. Its lint top has 21,162 input bits, each with its own input delay, and a sample
-of the run (``perf``) shows OpenSTA comparing tags under the seeding of those input
-delays (``sta::Tag::cmp`` under ``Search::findTag``). ev_top has 649 input bits and
-``synth-unit-loc`` 8,498, and the latter got through the trees, the sizing and its
-first search in 212 s.
+On ``d93955c``, before the hold repair, ``synth-unit-loc`` and ``synth-unit-kes``
+failed their hold check at the fast corner by 1.9 ps. In both, the write-data register
+of a store bank (``u_loc.u_store.g_array[0].u_array.bank_wdata_q`` and
+``u_kes.u_store.bank_wdata_q``, a ``DFFHQx4_ASAP7_75t_R`` with 48.1 ps from clock to
+output) drives a ``fakeram_512x8`` write-data pin directly, and the fakeram library asks
+for 50 ps of hold at every corner. The hold repair now buffers 2,048 endpoints in ev_loc
+and 512 in ev_kes. The worst hold path of both is then a bank address register that
+drives three macro address pins directly, with 51.4 ps from clock to output and +1.4 ps
+of slack. In ev_seq and ev_spad a write-data register of the parity buffer drives a
+macro pin through one buffer of the trees, with +18 ps. The clock is ideal at this
+stage, so these figures only say that the paths have little margin of their own. The
+layout flow repairs hold after clock tree synthesis with 20 ps to spare (see Floorplan
+of a part). The RTL is not changed for it, because a register that feeds a RAM pin
+directly is the intended structure and no register or stage split adds hold margin.
+
+On ``d93955c`` the timing step of ``synth-unit-seq``, with the first version of the
+trees, took 52 minutes, 27 of them in the first arrival search. Its lint top has about
+21,000 input bits, each with its own input delay, and a sample of that run (``perf``)
+showed OpenSTA comparing tags under the seeding of those input delays
+(``sta::Tag::cmp`` under ``Search::findTag``). On ``c89bc15`` the same step took
+3 min 1 s, 139 s of it in the buffering, sizing and hold repair, with 21,163 input bits
+in the netlist's port list. We have not found what made the search fast again.
 
 Full-size synthesis by modules
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
