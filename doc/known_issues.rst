@@ -99,7 +99,9 @@ Features not built
        model (+767.8 ps setup at the slow corner, +1.4 ps hold at the fast corner after
        the hold repair, see the implementation notes, Full-size synthesis by modules).
        ``synth-unit-xform`` and ``synth-unit-wdma`` meet 360 MHz on ``560b336`` with
-       +1,330 ps and +829 ps (see the implementation notes, Results after synthesis).
+       +1,330 ps and +829 ps, and the other units on ``c34f7f3`` to ``c89bc15``, whose
+       RTL differs only in ev_csr, with +1,029 ps (ev_loc) or more (see the
+       implementation notes, Results after synthesis).
        No figure after synthesis includes the clock tree or routed wires.
    * - Gate-level checks
      - Every gate-level check has run on the layout build's netlist only, from
@@ -222,11 +224,12 @@ Weaknesses found by review
      - ev_fix asks for the Forney factors from a register and multiplies them in the
        last of its four stages (``FixLatency`` 4), where they arrive. ev_seq registers
        ev_kes's buffer-port request, and ev_kes registers its ``cmd_ready_o``. ``synth-unit-kes``
-       gave +970 ps before the stop change below and gives +1,466 ps on ``d93955c``, and
-       ``make synth-part-fix`` gives +656 ps on the factor path and ``synth-unit-fix``
-       +1,257 ps on ``d93955c``. ev_kes now sees the stop through ``stop_q`` at the pass
-       port and in ``done_o``, so a pass request can still rise in the first cycle of a
-       stop, and a stop that first rises in the done cycle no longer fails that solve.
+       gave +970 ps before the stop change below and gives +1,260 ps on ``c34f7f3``
+       (+1,466 ps on ``d93955c``), and ``make synth-part-fix`` gives +656 ps on the
+       factor path and ``synth-unit-fix`` +1,257 ps on ``c34f7f3``. ev_kes now sees the
+       stop through ``stop_q`` at the pass port and in ``done_o``, so a pass request can
+       still rise in the first cycle of a stop, and a stop that first rises in the done
+       cycle no longer fails that solve.
        ev_wdma's cancel check now uses only the slot's cancel flag, and its readys and
        completion request come from registers (see Paths through a part). An earlier
        ``synth-unit-wdma`` gave +512 ps, worst from ``ptr_q`` to ``beat_ready_o``, with
@@ -234,13 +237,16 @@ Weaknesses found by review
        On ``560b336`` ``synth-unit-wdma`` gives +829 ps, worst from ``take_slot_o`` to
        ``status_ready_o``, with 75,553 cells and 12,605 flops, and ``synth-unit-xform``
        +1,330 ps. ``synth-unit-rdma``
-       and ``synth-unit-loc`` now finish, synthesized module by module, with +878 ps and
-       +1,069 ps. ``synth-unit-loc`` and ``synth-unit-kes`` fail hold at the fast corner
-       by 1.9 ps. In both the write-data register of a store bank feeds a
-       ``fakeram_512x8`` pin directly (48.1 ps from clock to output against the macro's
-       50 ps of hold), with an ideal clock. That is left to the hold repair after clock
-       tree synthesis, and ev_seq (+8 ps) and ev_spad (+18 ps) have the same path with
-       little margin.
+       and ``synth-unit-loc`` finish, synthesized module by module, with +1,143 ps on
+       ``c34f7f3`` and +1,029 ps on ``be6fc42``. On ``d93955c`` ``synth-unit-loc`` and
+       ``synth-unit-kes`` failed hold at the fast corner by 1.9 ps, where the write-data
+       register of a store bank feeds a ``fakeram_512x8`` pin directly (48.1 ps from
+       clock to output against the macro's 50 ps of hold). The hold repair after
+       synthesis now buffers the failing endpoints (2,048 in ev_loc, 512 in ev_kes),
+       and both units end at +1.4 ps on a bank address register that feeds the macros
+       directly, with an ideal clock. ev_seq and ev_spad end at +18 ps on a write-data
+       register of the parity buffer. Any margin these paths need is left to the hold
+       repair after clock tree synthesis.
    * - Gating assertions
      - The assertions at the end of ev_top that no valid reaches a gated unit while its
        enable is low list each unit's valids by hand, so a new port must be added to
@@ -399,9 +405,9 @@ Weaknesses found by review
    * - Constant tables and flop arrays
      - ev_kes's s_r table (``Images`` in ev_kes_ctrl) is exactly 4,096 bits, the
        platform's memory limit, and the largest constant table that the memory check of
-       ``synth-unit-kes`` lists on ``d93955c``. A scan of the flops of ``d93955c`` finds
-       three registers of 4,096 bits in the default build, ev_rdma's bad and located
-       bitmaps and ev_seq's live-row bitmap, each a row bitmap read whole every cycle
+       ``synth-unit-kes`` lists on ``d93955c`` and on ``c34f7f3``. A scan of the flops
+       of ``d93955c`` finds three registers of 4,096 bits in the default build,
+       ev_rdma's bad and located bitmaps and ev_seq's live-row bitmap, each a row bitmap read whole every cycle
        (see the implementation notes, Flop arrays). The layout build has none, because
        there they are 256 bits. The next largest is ev_id_ctx at 2,240 bits. The bitmaps
        of ev_rdma also make its pointer table the slowest module for ABC (about 16
