@@ -74,9 +74,9 @@ ev_fix does not look up B. ev_loc's Forney table holds one at every row below N 
 is not in B, because LocBuild sets the whole table to one before it writes the factors
 of B (see ev_loc, Tables). The product with one leaves a symbol as it was, so ev_fix
 multiplies every enabled slot and has no bitmap select at all, where a lookup would
-take eight 4,096-to-1 selects at the default build. ``make synth-unit-fix`` gives
-33,831 cells (4,315 um2) after synthesis, against 95,488 cells (9,918 um2) with the
-lookups. This relies on a LocBuild for the
+take eight 4,096-to-1 selects at the default build. When the lookups were removed,
+``make synth-unit-fix`` gave 33,831 cells (4,315 um2) after synthesis, against 95,488
+cells (9,918 um2) with them. The current figure is in the implementation notes. This relies on a LocBuild for the
 current B before any ``FixForney`` pass, which the decode program of ev_seq issues
 after every change of B. The input ``bad_rows_i`` is kept so that the port list stays
 as ev_top wires it, and only a simulation assertion reads it (a row outside B must
