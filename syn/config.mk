@@ -92,20 +92,27 @@ endif
 $(foreach setting,$(EV_PART_SETTINGS_$(DESIGN_NAME:ev_part_%=%)),\
 	$(eval export $(subst =, = ,$(setting))))
 
-# Parts with many small macros get a fixed core, given as its side in um in
-# EV_PART_MACRO_ROWS_<part>, and syn/macro_rows.tcl places the macros in two rows with
-# standard-cell rows in every gap. The transposer's 16 macros (4 by 42 um each) with
-# 6 um halos cover its whole core at 30 % (MPL-0065 on a 118 um core), and at 20 % the
-# larger core was routed with some 2,000 violations left around the packed macros. At
-# 120 um its neighbours are 15 um apart.
-EV_PART_MACRO_ROWS_xform_transpose = 120
-EV_PART_CORE_SIDE := $(EV_PART_MACRO_ROWS_$(DESIGN_NAME:ev_part_%=%))
-ifneq ($(EV_PART_CORE_SIDE),)
+# Parts with many small macros get a fixed core and a grid of macros, given as the core
+# side in um and the number of macro rows in EV_PART_MACRO_GRID_<part>, and
+# syn/macro_rows.tcl places the macros with standard-cell rows in every gap. Packed by
+# the macro placer with 6 um halos, such macros cover the whole core at 30 % (MPL-0065
+# on the transposer's 118 um core), and at 20 % the larger core of the transposer was
+# routed with some 2,000 violations left around the packed macros. The sides give
+# about 30 % utilization, or more room where a row of macros needs the width.
+EV_PART_MACRO_GRID_xform_transpose = 120 2
+EV_PART_MACRO_GRID_kes = 140 2
+EV_PART_MACRO_GRID_seq = 150 2
+EV_PART_MACRO_GRID_spad = 200 2
+EV_PART_MACRO_GRID_loc_store = 240 4
+EV_PART_MACRO_GRID := $(EV_PART_MACRO_GRID_$(DESIGN_NAME:ev_part_%=%))
+ifneq ($(EV_PART_MACRO_GRID),)
+EV_PART_CORE_SIDE := $(word 1,$(EV_PART_MACRO_GRID))
 EV_PART_DIE_SIDE := $(shell echo $$(($(EV_PART_CORE_SIDE) + 2 * $(CORE_MARGIN))))
+EV_PART_CORE_END := $(shell echo $$(($(EV_PART_CORE_SIDE) + $(CORE_MARGIN))))
 export CORE_UTILIZATION =
-export CORE_AREA = $(CORE_MARGIN) $(CORE_MARGIN) $(shell echo \
-	$$(($(EV_PART_CORE_SIDE) + $(CORE_MARGIN)))) $(shell echo $$(($(EV_PART_CORE_SIDE) + $(CORE_MARGIN))))
+export CORE_AREA = $(CORE_MARGIN) $(CORE_MARGIN) $(EV_PART_CORE_END) $(EV_PART_CORE_END)
 export DIE_AREA = 0 0 $(EV_PART_DIE_SIDE) $(EV_PART_DIE_SIDE)
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(EV_ROOT)/syn/macro_rows.tcl
+export EV_MACRO_ROWS = $(word 2,$(EV_PART_MACRO_GRID))
 endif

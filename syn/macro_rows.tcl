@@ -1,5 +1,6 @@
-# Macro placement of a part with many small macros: two rows, one near the bottom and
-# one near the top edge of the core, each spread evenly across the core's width
+# Macro placement of a part with many small macros: EV_MACRO_ROWS rows, the first near
+# the bottom and the last near the top edge of the core, the others evenly between,
+# each row spread evenly across the core's width
 #
 # The macro placer packs such macros side by side with only their halos between them,
 # and the pins along each macro's left edge then share a narrow gap. Here every gap is
@@ -22,7 +23,8 @@ foreach inst [$block getInsts] {
   }
 }
 set macros [lsort $macros]
-set per_row [expr {([llength $macros] + 1) / 2}]
+set rows $::env(EV_MACRO_ROWS)
+set per_row [expr {([llength $macros] + $rows - 1) / $rows}]
 set pitch [expr {($core_ux - $core_lx) / max($per_row, 1)}]
 
 set index 0
@@ -31,13 +33,14 @@ foreach name $macros {
   set width [ord::dbu_to_microns [[$inst getMaster] getWidth]]
   set height [ord::dbu_to_microns [[$inst getMaster] getHeight]]
   set column [expr {$index % $per_row}]
+  set row [expr {$index / $per_row}]
   set x [expr {$core_lx + $column * $pitch + ($pitch - $width) / 2.0}]
-  if {$index < $per_row} {
-    set y [expr {$core_ly + $edge_gap}]
-  } else {
-    set y [expr {$core_uy - $edge_gap - $height}]
+  set row_step [expr {($core_uy - $core_ly - 2 * $edge_gap - $height) / max($rows - 1, 1)}]
+  if {$rows > 1 && $row_step < $height + $edge_gap || $pitch < $width + $edge_gap} {
+    error "macro_rows: $rows rows of $per_row macros do not fit the core"
   }
+  set y [expr {$core_ly + $edge_gap + $row * $row_step}]
   place_macro -macro_name $name -location [list $x $y] -orientation R0
   incr index
 }
-puts "macro_rows: [llength $macros] macros in two rows of $per_row, [format %.1f $pitch] um apart"
+puts "macro_rows: [llength $macros] macros in $rows rows of $per_row, [format %.1f $pitch] um apart"
