@@ -1108,16 +1108,62 @@ Floorplan of a part
 A part is a square core at 40 % utilization with a 2 um margin, placed at a density of
 0.55. Two kinds of part get more room:
 
-* Parts with macros (``spad``, ``seq``, ``rdma``, ``xform_transpose``, ``loc_store``
-  and ``kes`` at present) get a 6 um halo around each macro and 30 % utilization.
-  ``syn/config.mk`` gives these settings (``EV_PART_MACRO_HALO``,
-  ``EV_PART_MACRO_UTILIZATION``) to every part whose netlist instantiates a macro, so a
-  part that gains or loses its RAMs needs no list kept by hand. The macro placer lines the macros up along one edge.
-  With the platform's 2 um halos two neighbours are 4 um apart, and since the rows
-  start 2 um from a macro the gap holds no row. A clock buffer placed there cannot be
-  legalized, and that is where the ``seq`` part stopped in clock tree synthesis
-  (DPL-0036). A 6 um halo leaves 8 um of rows in every gap. The platform's own 10 um
-  left too little room for the cells at 40 % (MPL-0065).
+* Parts with many small macros (``spad``, ``seq``, ``xform_transpose``, ``loc_store``
+  and ``kes``, whose RAMs are ``fakeram_512x8`` tiles of 4 by 42 um) get a fixed core
+  and a grid of macros from ``syn/config.mk`` (``EV_PART_MACRO_GRID_PART``, the core
+  side and the number of macro rows). ``syn/macro_rows.tcl`` places and locks the
+  macros before the macro placer runs: the first row 6 um above the bottom of the core,
+  the last 6 um below its top, the others evenly between, and each row spread evenly
+  across the width, so that every gap holds standard-cell rows. The macro placer then
+  leaves them where they are. The platform's 2 um halo stays around each macro.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 22 14 14 14 36
+
+     * - Part
+       - Macros
+       - Core side
+       - Rows
+       - Gap between neighbours
+     * - ``xform_transpose``
+       - 16
+       - 120 um
+       - 2
+       - 10.8 um
+     * - ``kes``
+       - 16
+       - 140 um
+       - 2
+       - 13.3 um
+     * - ``seq``
+       - 16
+       - 150 um
+       - 2
+       - 14.6 um
+     * - ``spad``
+       - 32
+       - 200 um
+       - 2
+       - 8.3 um
+     * - ``loc_store``
+       - 64
+       - 240 um
+       - 4
+       - 10.8 um
+
+  We came to this after two failures of the transposer. The macro placer lines such
+  macros up along one edge. With the platform's 2 um halos two neighbours are 4 um
+  apart, and since the rows start 2 um from a macro the gap holds no row, so a clock
+  buffer placed there cannot be legalized (the ``seq`` part stopped in clock tree
+  synthesis with DPL-0036). With 6 um halos the macros and their halos cover the
+  whole core at 30 % (MPL-0065 on the transposer's 118 um core), and at 20 % the
+  larger core was routed with some 2,000 violations left around the packed macros.
+  The grid routes the transposer clean at 30 % (see Routed parts).
+* The other part with a macro (``rdma``, one ``fakeram_256x64``) gets a 6 um halo and
+  30 % utilization (``EV_PART_MACRO_HALO``, ``EV_PART_MACRO_UTILIZATION``), which
+  ``syn/config.mk`` gives to every part whose netlist instantiates a macro and that has
+  no grid, so a part that gains or loses its RAMs needs no list kept by hand.
 * Parts with many ports get a larger core from ``syn/floorplan.tcl``, which runs before
   the floorplan. The pin placer puts a pin on every second M4 or M5 track, about ten
   to a micron of die edge, and the hook lowers the utilization until the pins fill at

@@ -88,10 +88,6 @@ export MACRO_PLACE_HALO = $(EV_PART_MACRO_HALO)
 export CORE_UTILIZATION = $(EV_PART_MACRO_UTILIZATION)
 endif
 
-# Settings of single parts, as EV_PART_SETTINGS_<part> = VARIABLE=value ...
-$(foreach setting,$(EV_PART_SETTINGS_$(DESIGN_NAME:ev_part_%=%)),\
-	$(eval export $(subst =, = ,$(setting))))
-
 # Parts with many small macros get a fixed core and a grid of macros, given as the core
 # side in um and the number of macro rows in EV_PART_MACRO_GRID_<part>, and
 # syn/macro_rows.tcl places the macros with standard-cell rows in every gap. Packed by
