@@ -6,6 +6,7 @@
 `include "ev_tests_mixed.svh"
 `include "ev_tests_late_errors.svh"
 `include "ev_tests_rules.svh"
+`include "ev_tests_rings.svh"
 
 function automatic ev_test_base create_test(string test_name, ev_env env);
   ev_test_encode_perf encode_perf;
@@ -286,7 +287,8 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
     end
     default: begin
       ev_test_base test = create_corner_test(test_name, env);
-      return (test != null) ? test : create_rules_test(test_name, env);
+      if (test == null) test = create_rules_test(test_name, env);
+      return (test != null) ? test : create_rings_test(test_name, env);
     end
   endcase
 endfunction

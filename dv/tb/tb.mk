@@ -48,6 +48,7 @@ TB_TESTS += stop_states_encode stop_states_delta stop_states_verify stop_states_
 	stop_states_repair stop_states_repair_solve stop_states_reset
 TB_TESTS += mixed_random host_addresses scheduler_enable decode_read_errors abort_rules \
 	delta_read_errors
+TB_TESTS += tail_rewind ring_accounting
 TB_TEST_RUNS = $(addprefix tb-test-,$(TB_TESTS))
 
 .PHONY: tb-selftest tb-test $(TB_TEST_RUNS)

@@ -1,0 +1,1025 @@
+// Tail rewinds around dispatch, and descriptor accounting over all eight rings
+
+// Descriptor fetches seen on the bus, by queue and slot
+class ev_ring_fetch_watch extends ev_mem_listener;
+  longint unsigned ring_base[ev_pkg::NumQueues];
+  int unsigned ring_entries[ev_pkg::NumQueues];
+  longint unsigned last_cycle[ev_pkg::NumQueues][int unsigned];
+  int unsigned count[ev_pkg::NumQueues][int unsigned];
+
+  function void configure_ring(int unsigned queue, longint unsigned base, int unsigned lg_entries);
+    ring_base[queue] = base;
+    ring_entries[queue] = 1 << lg_entries;
+  endfunction
+
+  function int unsigned fetches(int unsigned queue, int unsigned slot);
+    return count[queue].exists(slot) ? count[queue][slot] : 0;
+  endfunction
+
+  virtual function void address_accepted(bit is_write, ev_pkg::axi_ax_t ax, longint unsigned cycle);
+    if (is_write) return;
+    foreach (ring_base[q]) begin
+      if (ring_entries[q] != 0 && ax.addr >= ring_base[q] &&
+          ax.addr < ring_base[q] + ev_pkg::DescBytes * ring_entries[q]) begin
+        int unsigned slot = int'((ax.addr - ring_base[q]) / ev_pkg::DescBytes);
+        last_cycle[q][slot] = cycle;
+        count[q][slot] = fetches(q, slot) + 1;
+      end
+    end
+  endfunction
+
+  virtual function void write_beat(longint unsigned line, ev_line_t data, ev_strb_t strb,
+                                   logic [1:0] resp, longint unsigned beat_cycle);
+  endfunction
+endclass
+
+// Helpers shared by the ring tests: small jobs, queue state and waits
+virtual class ev_rings_test extends ev_test_base;
+  int unsigned seed;
+  ev_ring_fetch_watch fetch_watch;
+
+  // Last value written to each Q_TAIL
+  int unsigned written_tail[ev_pkg::NumQueues];
+
+  function new(ev_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  function void take_seed();
+    // The seed goes to this process before the testbench forks any
+    if ($value$plusargs("seed=%d", seed)) process::self().srandom(seed);
+  endfunction
+
+  function void watch_fetches();
+    fetch_watch = new();
+    foreach (host.ring_base[q]) fetch_watch.configure_ring(q, host.ring_base[q], host.ring_lg[q]);
+    mem.listeners.push_back(fetch_watch);
+  endfunction
+
+  // ENCODE of a few hundred bytes, or a descriptor that fails validation
+  function ev_job small_job(string job_name, bit invalid);
+    int unsigned lg_t = $urandom_range(2, 0);
+    int unsigned n = $urandom_range(16, 2 << lg_t);
+    ev_job job = encode_job(job_name, n, lg_t, 2 * $urandom_range(64, 1));
+    if (invalid) job.opcode = 8'd0;
+    return job;
+  endfunction
+
+  function int unsigned ring_size(int unsigned queue);
+    return 1 << host.ring_lg[queue];
+  endfunction
+
+  function int unsigned slot_after(int unsigned queue, int unsigned slot, int unsigned steps = 1);
+    return (slot + steps) % ring_size(queue);
+  endfunction
+
+  task write_tail(int unsigned queue, int unsigned value);
+    host.write_reg(queue_reg(queue, RegQTail), value);
+    written_tail[queue] = value;
+  endtask
+
+  task ring(int unsigned queue);
+    write_tail(queue, host.tail[queue]);
+  endtask
+
+  task submit_now(ev_job job, int unsigned queue);
+    host.submit(job, queue, 0);
+    ring(queue);
+  endtask
+
+  task read_pointers(int unsigned queue, output int unsigned head, output int unsigned tail);
+    bit [31:0] value;
+    host.read_reg(queue_reg(queue, RegQHead), value);
+    head = value[15:0];
+    host.read_reg(queue_reg(queue, RegQTail), value);
+    tail = value[15:0];
+  endtask
+
+  // Polls Q_STATUS until no fetch is outstanding and no job of the queue runs
+  task wait_queue_still(int unsigned queue, output bit [31:0] status,
+                        input longint unsigned limit = 200_000);
+    longint unsigned start = env.ctrl.cycle;
+    forever begin
+      host.read_reg(queue_reg(queue, RegQStatus), status);
+      if (!status[QStatusFetchingBit] && !status[QStatusRunningBit]) return;
+      if (env.ctrl.cycle - start > limit) begin
+        ev_tb_log::error(name, $sformatf(
+                         "queue %0d still fetching or running after %0d cycles (Q_STATUS 0x%0h)",
+                         queue,
+                         limit,
+                         status
+                         ));
+        return;
+      end
+    end
+  endtask
+
+  task wait_status_bit(int unsigned queue, int unsigned bit_index, bit value,
+                       longint unsigned limit = 50_000);
+    bit [31:0] status;
+    longint unsigned start = env.ctrl.cycle;
+    forever begin
+      host.read_reg(queue_reg(queue, RegQStatus), status);
+      if (status[bit_index] == value) return;
+      if (env.ctrl.cycle - start > limit) begin
+        ev_tb_log::error(name, $sformatf(
+                         "queue %0d Q_STATUS bit %0d not %0d after %0d cycles (0x%0h)",
+                         queue,
+                         bit_index,
+                         value,
+                         limit,
+                         status
+                         ));
+        return;
+      end
+    end
+  endtask
+
+  task wait_job(ev_job job, longint unsigned limit = 100_000);
+    longint unsigned start = env.ctrl.cycle;
+    while (!job.done) begin
+      @(posedge env.ctrl.clk_i);
+      if (env.ctrl.cycle - start > limit) begin
+        ev_tb_log::error(name, $sformatf("%s has no record after %0d cycles", job.describe(), limit
+                         ));
+        host.dump_state();
+        return;
+      end
+    end
+  endtask
+
+  task wait_until(longint unsigned cycle);
+    while (env.ctrl.cycle < cycle) @(posedge env.ctrl.clk_i);
+  endtask
+
+  // Software takes back a job that the engine never started
+  function void withdraw(ev_job job);
+    sb.lose(job);
+    job.may_stay = 1;
+    if (host.in_ring[job.queue] != 0) host.in_ring[job.queue]--;
+  endfunction
+
+  // Idle engine: nothing busy, every ring empty with head and tail where software put them
+  task check_idle();
+    bit [31:0] value;
+    host.read_reg(RegStatus, value);
+    if (value[StatusBusyBit] || value[StatusHaltedBit]) begin
+      ev_tb_log::error(name, $sformatf("STATUS 0x%0h once every job completed", value));
+    end
+    if (!mem.idle())
+      ev_tb_log::error(name, "memory transfers outstanding once every job completed");
+    for (int q = 0; q < ev_pkg::NumQueues; q++) begin
+      int unsigned head;
+      int unsigned tail;
+      read_pointers(q, head, tail);
+      host.read_reg(queue_reg(q, RegQStatus), value);
+      if (head != host.tail[q] || tail != host.tail[q]) begin
+        ev_tb_log::error(name, $sformatf(
+                         "queue %0d idle with head %0d and tail %0d, software's tail is %0d",
+                         q,
+                         head,
+                         tail,
+                         host.tail[q]
+                         ));
+      end
+      if (value[QStatusRunningBit] || value[QStatusFetchingBit] || value[QStatusPrefetchedBit] ||
+          value[QStatusAbortingBit] || value[QStatusHaltedBit]) begin
+        ev_tb_log::error(name, $sformatf("queue %0d idle with Q_STATUS 0x%0h", q, value));
+      end
+    end
+  endtask
+endclass
+
+// Q_TAIL written back to the head, and to other backward values, in a window of
+// cycles around the dispatch of the head descriptor
+class ev_test_tail_rewind extends ev_rings_test;
+  typedef enum int {
+    Withdrawn,
+    RanEmpty,
+    PastTail
+  } outcome_e;
+  typedef enum int {
+    AfterFetch,
+    AfterJob,
+    AfterSlot
+  } trigger_e;
+
+  // Outcome of a write that lands in the dispatch cycle, as the host interface gives it:
+  // "past" lets the head step past the tail, "withdraw" keeps the head, "run" runs the
+  // descriptor and leaves the ring empty. A port-level sweep sees "past" and "withdraw"
+  // alike, because a write one cycle either side of the dispatch gives the same result.
+  string dispatch_rule = "past";
+
+  // Descriptor fetch latency, long enough that a queue paused right after a rewind
+  // drops any fetch that the rewind started
+  int unsigned fetch_latency = 64;
+
+  // Release of the held event, in cycles before the write is started
+  int sweep_first = -12;
+  int sweep_last = 28;
+  int unsigned rounds = 40;
+
+  int unsigned outcome_count[3][3];
+  int unsigned random_rewinds;
+  int unsigned random_past;
+
+  function new(ev_env env);
+    super.new(env, "tail_rewind");
+  endfunction
+
+  virtual function void configure();
+    take_seed();
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("dispatch_rule=%s", dispatch_rule));
+    if (!(dispatch_rule inside {"past", "withdraw", "run"})) begin
+      ev_tb_log::error(name, $sformatf("unknown dispatch rule %s", dispatch_rule));
+    end
+    exact_memory();
+    host.cq_lg = 3;
+    foreach (host.ring_lg[q]) begin
+      host.ring_lg[q] = $urandom_range(4, 2);
+      host.weight[q] = $urandom_range(3, 0);
+      host.irq_enable[q] = 0;
+    end
+    env.lite.max_skew = 0;
+    env.lite.ready_percent = 100;
+    watch_fetches();
+  endfunction
+
+  // Fixed latencies, no backpressure and no reordering, so that each step of the sweep
+  // moves the write by exactly one cycle against the dispatch
+  function void exact_memory();
+    mem.set_backpressure(100);
+    mem.read_latency_min = fetch_latency;
+    mem.read_latency_max = fetch_latency;
+    mem.write_latency_min = 4;
+    mem.write_latency_max = 4;
+    mem.reorder = 0;
+    mem.interleave = 0;
+  endfunction
+
+  function int unsigned other_queue(int unsigned queue);
+    return (queue + $urandom_range(ev_pkg::NumQueues - 1, 1)) % ev_pkg::NumQueues;
+  endfunction
+
+  // Records until the completion ring is full, from INVALID descriptors of one queue
+  task fill_cq(int unsigned queue);
+    int unsigned free_slots = (1 << host.cq_lg) - 1;
+    longint unsigned first = sb.records;
+    host.consume();
+    for (int unsigned i = 0; i < free_slots; i++) begin
+      submit_now(small_job($sformatf("filler_q%0d_%0d", queue, i), 1), queue);
+    end
+    wait_records(first + free_slots, 50_000);
+  endtask
+
+  // Held event released: the fetch's read data, the blocker's write responses, or a
+  // completion slot
+  task release_hold(trigger_e trigger);
+    case (trigger)
+      AfterFetch: mem.r_valid_percent = 100;
+      AfterJob: mem.b_valid_percent = 100;
+      default: host.consume();
+    endcase
+  endtask
+
+  // One rewind of Q_TAIL to the head while the head descriptor is due to be dispatched.
+  // The held event is released offset cycles before the write is started.
+  task trial(int unsigned queue, trigger_e trigger, int offset, output outcome_e outcome);
+    int unsigned head = host.tail[queue];
+    int unsigned next = slot_after(queue, head);
+    int unsigned head_seen;
+    int unsigned tail_seen;
+    longint unsigned launch;
+    bit [31:0] status;
+    ev_job job = small_job(
+        $sformatf("rewind_%s_%0d", trigger.name(), offset), $urandom_range(3, 0) == 0
+    );
+    ev_job blocker;
+
+    // Hold the event that lets the descriptor go
+    case (trigger)
+      AfterFetch: mem.r_valid_percent = 0;
+      AfterJob: begin
+        mem.b_valid_percent = 0;
+        blocker = small_job("blocker", 0);
+        submit_now(blocker, other_queue(queue));
+      end
+      default: fill_cq(other_queue(queue));
+    endcase
+    submit_now(job, queue);
+    if (trigger == AfterFetch) begin
+      longint unsigned start = env.ctrl.cycle;
+      while (fetch_watch.fetches(
+          queue, head
+      ) == 0 || fetch_watch.last_cycle[queue][head] < job.submit_cycle) begin
+        @(posedge env.ctrl.clk_i);
+        if (env.ctrl.cycle - start > 10_000) begin
+          ev_tb_log::error(name, $sformatf("no fetch of queue %0d slot %0d", queue, head));
+          break;
+        end
+      end
+    end else begin
+      wait_status_bit(queue, QStatusPrefetchedBit, 1);
+    end
+    if (trigger == AfterJob) begin
+      longint unsigned start = env.ctrl.cycle;
+      while (mem.outstanding_writes() == 0 || blocker.written_bytes < expected_bytes(
+          blocker
+      )) begin
+        @(posedge env.ctrl.clk_i);
+        if (env.ctrl.cycle - start > 20_000) begin
+          ev_tb_log::error(name, $sformatf("%s never wrote its parity", blocker.describe()));
+          break;
+        end
+      end
+    end
+
+    // Release and rewind, in the order that the offset gives
+    launch = env.ctrl.cycle + 40;
+    if (trigger == AfterSlot) begin
+      // Both go through the one write channel of the register port
+      if (offset > 0) begin
+        wait_until(launch - offset);
+        release_hold(trigger);
+        wait_until(launch);
+        write_tail(queue, head);
+      end else begin
+        wait_until(launch);
+        write_tail(queue, head);
+        wait_until(launch - offset);
+        release_hold(trigger);
+      end
+    end else begin
+      fork
+        begin
+          wait_until(launch - offset);
+          release_hold(trigger);
+        end
+        begin
+          wait_until(launch);
+          write_tail(queue, head);
+        end
+      join
+    end
+
+    // Freeze the queue at once if the head moved, so that no descriptor fetched after
+    // the rewind can be dispatched before it is seen
+    host.read_reg(queue_reg(queue, RegQHead), status);
+    head_seen = status[15:0];
+    if (head_seen != head) host.enable_queue(queue, 0);
+    host.read_reg(queue_reg(queue, RegQTail), status);
+    tail_seen = status[15:0];
+
+    if (head_seen == head && tail_seen == head) outcome = Withdrawn;
+    else if (head_seen == next && tail_seen == next) outcome = RanEmpty;
+    else if (head_seen == next && tail_seen == head) outcome = PastTail;
+    else begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s: Q_TAIL written %0d over head %0d, reads head %0d tail %0d",
+                       job.describe(),
+                       head,
+                       head,
+                       head_seen,
+                       tail_seen
+                       ));
+      outcome = PastTail;
+    end
+    mem.r_valid_percent = 100;
+    mem.b_valid_percent = 100;
+    ev_tb_log::debug(name, $sformatf(
+                     "%s queue %0d offset %0d: %s", trigger.name(), queue, offset, outcome.name()));
+
+    case (outcome)
+      Withdrawn: check_withdrawn(job, head, next);
+      RanEmpty: begin
+        wait_job(job);
+        read_pointers(queue, head_seen, tail_seen);
+        if (head_seen != next || tail_seen != next) begin
+          ev_tb_log::error(name, $sformatf(
+                           "%s ran with the ring left empty, then head %0d tail %0d",
+                           job.describe(),
+                           head_seen,
+                           tail_seen
+                           ));
+        end
+        written_tail[queue] = next;
+      end
+      default: begin
+        // The ring looks full: the descriptor ran, and nothing after it may
+        wait_job(job);
+        wait_queue_still(queue, status);
+        read_pointers(queue, head_seen, tail_seen);
+        if (head_seen != next) begin
+          ev_tb_log::error(
+              name, $sformatf(
+              "queue %0d head %0d after the rewind, %0d expected", queue, head_seen, next));
+        end
+        ring(queue);
+        host.enable_queue(queue);
+      end
+    endcase
+    if (blocker != null) wait_job(blocker);
+    host.consume();
+  endtask
+
+  function longint unsigned expected_bytes(ev_job job);
+    longint unsigned bytes = 0;
+    foreach (job.prediction.out_mask[line]) bytes += $countones(job.prediction.out_mask[line]);
+    return bytes;
+  endfunction
+
+  // The ring is empty and the buffered descriptor stays. It must not run, and once the
+  // tail moves on it runs as fetched even though the slot has been rewritten.
+  task check_withdrawn(ev_job job, int unsigned head, int unsigned next);
+    bit [31:0] status;
+    int unsigned head_seen;
+    int unsigned tail_seen;
+    int unsigned reads;
+    ev_job other;
+    byte unsigned image[$];
+
+    wait_status_bit(job.queue, QStatusFetchingBit, 0);
+    host.read_reg(queue_reg(job.queue, RegQStatus), status);
+    if (!status[QStatusPrefetchedBit] || status[QStatusRunningBit]) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s: after the rewind Q_STATUS is 0x%0h, the entry must stay buffered",
+                       job.describe(),
+                       status
+                       ));
+    end
+    env.wait_cycles(2 * fetch_latency + 100);
+    read_pointers(job.queue, head_seen, tail_seen);
+    if (job.done || job.started || head_seen != head || tail_seen != head) begin
+      ev_tb_log::error(
+          name, $sformatf(
+          "%s ran from an empty ring (head %0d, tail %0d)", job.describe(), head_seen, tail_seen));
+    end
+
+    // Same descriptor under another tag
+    other = new({job.name, "_rewritten"});
+    other.opcode = job.opcode;
+    other.lg_t = job.lg_t;
+    other.flags = job.flags;
+    other.n = job.n;
+    other.shard_bytes = job.shard_bytes;
+    other.ptr_list_addr = job.ptr_list_addr;
+    other.status_addr = job.status_addr;
+    other.tag = host.new_tag();
+    other.to_bytes(image);
+    mem.write_bytes(host.ring_base[job.queue] + ev_pkg::DescBytes * head, image);
+    reads = fetch_watch.fetches(job.queue, head);
+    write_tail(job.queue, next);
+    wait_job(job);
+    if (fetch_watch.fetches(job.queue, head) != reads) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s: slot %0d read again after the tail moved on", job.describe(), head));
+    end
+  endtask
+
+  // Sweep of one trigger on one queue, offset by offset. The outcomes must change once,
+  // from Withdrawn to PastTail, with at most one RanEmpty between them.
+  task sweep(trigger_e trigger, int unsigned queue);
+    outcome_e seen[$];
+    int first_past = sweep_last + 1;
+    int runs = 0;
+    int unsigned withdrawn = 0;
+    string trace = "";
+    for (int offset = sweep_first; offset <= sweep_last; offset++) begin
+      outcome_e outcome;
+      string mark;
+      trial(queue, trigger, offset, outcome);
+      seen.push_back(outcome);
+      mark = (outcome == Withdrawn) ? "W" : (outcome == RanEmpty) ? "R" : "P";
+      outcome_count[trigger][outcome]++;
+      trace = {trace, mark};
+    end
+    foreach (seen[i]) begin
+      if (seen[i] == Withdrawn) begin
+        withdrawn++;
+        if (i > 0 && seen[i-1] != Withdrawn) begin
+          ev_tb_log::error(name, $sformatf(
+                           "%s sweep on queue %0d withdraws after a later release ran (%s)",
+                           trigger.name(),
+                           queue,
+                           trace
+                           ));
+        end
+      end else begin
+        if (first_past > sweep_last) first_past = sweep_first + i;
+        if (seen[i] == RanEmpty) runs++;
+      end
+    end
+    ev_tb_log::info(name, $sformatf(
+                    "%s on queue %0d, offsets %0d to %0d: %s",
+                    trigger.name(),
+                    queue,
+                    sweep_first,
+                    sweep_last,
+                    trace
+                    ));
+    if (trigger != AfterSlot && (withdrawn == 0 || first_past > sweep_last)) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s sweep does not cross the dispatch (%s)", trigger.name(), trace));
+    end
+    if (runs > 1) begin
+      ev_tb_log::error(
+          name, $sformatf(
+          "%s sweep ran and emptied the ring at %0d offsets (%s)", trigger.name(), runs, trace));
+    end
+    if (dispatch_rule != "run" && runs != 0) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s sweep: a write in the dispatch cycle left the ring empty, the rule is %s (%s)",
+                       trigger.name(),
+                       dispatch_rule,
+                       trace
+                       ));
+    end
+    if (dispatch_rule == "run" && withdrawn != 0 && first_past <= sweep_last && runs != 1) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s sweep: no write ran the head descriptor and left the ring empty (%s)",
+                       trigger.name(),
+                       trace
+                       ));
+    end
+  endtask
+
+  // Several rings loaded at once, with rewinds to the head and to other backward values
+  // at random cycles around their fetches and dispatches. Each queue is paused straight
+  // after its rewind and its head read back, so that the records can be matched to the
+  // slots that ran.
+  task random_round(int unsigned round);
+    int unsigned queues[$];
+    int unsigned loaded;
+    longint unsigned rung;
+    bit [31:0] status;
+
+    for (int q = 0; q < ev_pkg::NumQueues; q++) queues.push_back(q);
+    queues.shuffle();
+    loaded = $urandom_range(ev_pkg::NumQueues, 2);
+    while (queues.size() > loaded) void'(queues.pop_back());
+
+    foreach (queues[i]) begin
+      int unsigned q = queues[i];
+      int unsigned count = $urandom_range(host.ring_capacity(q) < 4 ? host.ring_capacity(q) : 4, 1);
+      for (int unsigned j = 0; j < count; j++) begin
+        host.submit(small_job($sformatf("round%0d_q%0d_%0d", round, q, j), $urandom_range(4, 0) == 0
+                    ), q, 0);
+      end
+    end
+    foreach (queues[i]) ring(queues[i]);
+    rung = env.ctrl.cycle;
+    wait_until(rung + $urandom_range(fetch_latency + 120, fetch_latency - 20));
+
+    queues.shuffle();
+    foreach (queues[i]) begin
+      int unsigned q = queues[i];
+      int unsigned first = (sb.pending[q].size() != 0) ? sb.pending[q][0].ring_index : host.tail[q];
+      int unsigned live = (host.tail[q] + ring_size(q) - first) % ring_size(q);
+      int unsigned value;
+      int unsigned draw = $urandom_range(9, 0);
+      case (draw)
+        0, 1, 2, 3, 4: value = first;
+        5, 6, 7: value = slot_after(q, first, $urandom_range(live, 0));
+        default: value = (first + ring_size(q) - 1) % ring_size(q);
+      endcase
+      write_tail(q, value);
+      host.enable_queue(q, 0);
+      random_rewinds++;
+    end
+
+    foreach (queues[i]) reconcile(queues[i]);
+    foreach (queues[i]) begin
+      wait_queue_still(queues[i], status);
+      host.enable_queue(queues[i]);
+    end
+    host.wait_done(200_000, $sformatf("round %0d", round));
+    host.consume();
+  endtask
+
+  // The paused queue's head must be the first slot that has no record. Software keeps
+  // the slots up to its rewound tail if that lies ahead of the head, withdraws the
+  // rest, and now and then submits new descriptors in their place.
+  task reconcile(int unsigned queue);
+    bit [31:0] status;
+    int unsigned head;
+    int unsigned tail;
+    int unsigned expected_head;
+    int unsigned keep;
+    int unsigned resubmit;
+    int unsigned size = ring_size(queue);
+
+    wait_queue_still(queue, status);
+    read_pointers(queue, head, tail);
+    expected_head = (sb.pending[queue].size() != 0) ? sb.pending[queue][0].ring_index : host.tail[queue];
+    if (head != expected_head) begin
+      ev_tb_log::error(name, $sformatf(
+                       "queue %0d paused with head %0d, the first slot without a record is %0d",
+                       queue,
+                       head,
+                       expected_head
+                       ));
+    end
+    if (tail != written_tail[queue]) begin
+      if (tail == head && dispatch_rule == "run") begin
+        ev_tb_log::debug(name, $sformatf("queue %0d tail moved to the head", queue));
+      end else begin
+        ev_tb_log::error(name, $sformatf(
+                         "queue %0d Q_TAIL reads %0d, written %0d", queue, tail, written_tail[queue]
+                         ));
+      end
+    end
+
+    keep = (tail + size - head) % size;
+    if (keep > sb.pending[queue].size()) begin
+      keep = 0;
+      random_past++;
+    end
+    while (sb.pending[queue].size() > keep) withdraw(sb.pending[queue][$]);
+    host.tail[queue] = (head + keep) % size;
+    resubmit = $urandom_range(2, 0);
+    if (host.in_ring[queue] + resubmit > host.ring_capacity(queue)) resubmit = 0;
+    for (int unsigned j = 0; j < resubmit; j++) begin
+      host.submit(small_job($sformatf("resubmit_q%0d_%0d", queue, j), 0), queue, 0);
+    end
+    ring(queue);
+  endtask
+
+  virtual task body();
+    trigger_e triggers[$] = '{AfterFetch, AfterJob, AfterSlot};
+    int unsigned queues[$];
+    host.setup();
+    host.service_enabled = 0;
+    for (int q = 0; q < ev_pkg::NumQueues; q++) begin
+      written_tail[q] = 0;
+      queues.push_back(q);
+    end
+    queues.shuffle();
+    foreach (triggers[i]) sweep(triggers[i], queues[i]);
+
+    // Several rings at once, with the service running and random memory timing
+    // above the fetch latency
+    host.service_enabled = 1;
+    host.poll_interval = 32;
+    mem.read_latency_min = fetch_latency;
+    mem.read_latency_max = fetch_latency + 40;
+    mem.write_latency_min = 2;
+    mem.write_latency_max = 30;
+    mem.reorder = 1;
+    mem.interleave = 1;
+    for (int unsigned round = 0; round < rounds; round++) random_round(round);
+
+    host.wait_done(200_000);
+    host.service_enabled = 0;
+    env.wait_cycles(200);
+    check_idle();
+    foreach (triggers[i]) begin
+      ev_tb_log::info(name, $sformatf(
+                      "%s: %0d withdrawn, %0d ran with the ring emptied, %0d past the tail",
+                      triggers[i].name(),
+                      outcome_count[triggers[i]][Withdrawn],
+                      outcome_count[triggers[i]][RanEmpty],
+                      outcome_count[triggers[i]][PastTail]
+                      ));
+    end
+    ev_tb_log::info(name, $sformatf(
+                    "%0d random rewinds in %0d rounds, %0d left the head past the tail",
+                    random_rewinds,
+                    rounds,
+                    random_past
+                    ));
+    env.pass_note = $sformatf("(rule %s, %0d random rewinds)", dispatch_rule, random_rewinds);
+  endtask
+endclass
+
+// Long random traffic over all eight rings: every descriptor gets exactly one record, in
+// ring order per queue, through pauses, aborts, withdrawals, ring resizes, scheduler
+// stops and a completion ring that software leaves full for a while
+class ev_test_ring_accounting extends ev_rings_test;
+  int unsigned jobs = 400;
+  bit generating;
+  semaphore queue_lock[ev_pkg::NumQueues];
+  bit held_doorbell[ev_pkg::NumQueues];
+
+  // Tallies
+  int unsigned submitted;
+  int unsigned withdrawn_jobs;
+  int unsigned aborted_records;
+  int unsigned action_count[7];
+  longint unsigned cq_full_cycles;
+
+  function new(ev_env env);
+    super.new(env, "ring_accounting");
+    foreach (queue_lock[q]) queue_lock[q] = new(1);
+  endfunction
+
+  virtual function void configure();
+    take_seed();
+    void'($value$plusargs("jobs=%d", jobs));
+    budget = 1_000_000 + 10_000 * longint'(jobs);
+    host.cq_lg = $urandom_range(4, 1);
+    host.poll_interval = $urandom_range(128, 8);
+    foreach (host.ring_lg[q]) begin
+      host.ring_lg[q] = $urandom_range(4, 1);
+      host.weight[q] = $urandom_range(4, 0);
+      host.coal_count[q] = 8'($urandom_range(3, 0));
+      host.coal_timeout[q] = 16'($urandom_range(8, 1));
+    end
+    memory_profile();
+    watch_fetches();
+    ev_tb_log::info(name, $sformatf(
+                    "%0d jobs, completion ring of %0d, rings of %0d %0d %0d %0d %0d %0d %0d %0d",
+                    jobs,
+                    1 << host.cq_lg,
+                    1 << host.ring_lg[0],
+                    1 << host.ring_lg[1],
+                    1 << host.ring_lg[2],
+                    1 << host.ring_lg[3],
+                    1 << host.ring_lg[4],
+                    1 << host.ring_lg[5],
+                    1 << host.ring_lg[6],
+                    1 << host.ring_lg[7]
+                    ));
+  endfunction
+
+  function void memory_profile();
+    if ($urandom_range(1, 0)) begin
+      mem.set_fast();
+    end else begin
+      mem.read_latency_min  = $urandom_range(30, 2);
+      mem.read_latency_max  = mem.read_latency_min + $urandom_range(120, 0);
+      mem.write_latency_min = $urandom_range(20, 1);
+      mem.write_latency_max = mem.write_latency_min + $urandom_range(80, 0);
+      mem.set_backpressure($urandom_range(100, 50));
+    end
+  endfunction
+
+  // Mostly short jobs, now and then one long enough for an abort to catch it running
+  function ev_job traffic_job(string job_name);
+    int unsigned draw = $urandom_range(9, 0);
+    if (draw < 2) return small_job(job_name, 1);
+    if (draw < 9) return small_job(job_name, 0);
+    return encode_job(job_name, $urandom_range(24, 8), 2, 2 * $urandom_range(2048, 256));
+  endfunction
+
+  // Submission
+
+  task submit_job(int unsigned queue, string job_name);
+    bit ring_now = $urandom_range(3, 0) != 0;
+    ev_job job = traffic_job(job_name);
+    queue_lock[queue].get();
+    if (host.in_ring[queue] >= host.ring_capacity(queue) && held_doorbell[queue]) begin
+      ring(queue);
+      held_doorbell[queue] = 0;
+    end
+    host.submit(job, queue, 0);
+    submitted++;
+    if (ring_now) begin
+      ring(queue);
+      held_doorbell[queue] = 0;
+    end else begin
+      held_doorbell[queue] = 1;
+    end
+    queue_lock[queue].put();
+  endtask
+
+  task generate_jobs();
+    for (int unsigned i = 0; i < jobs; i++) begin
+      int unsigned draw = $urandom_range(9, 0);
+      submit_job($urandom_range(ev_pkg::NumQueues - 1, 0), $sformatf("acct%0d", i));
+      case (draw)
+        0, 1, 2, 3: ;
+        4, 5, 6, 7, 8: env.wait_cycles($urandom_range(300, 1));
+        default: env.wait_cycles($urandom_range(4000, 300));
+      endcase
+      if ($urandom_range(3, 0) == 0) ring_held();
+    end
+    ring_held();
+    generating = 0;
+  endtask
+
+  task ring_held();
+    for (int q = 0; q < ev_pkg::NumQueues; q++) begin
+      if (held_doorbell[q] && queue_lock[q].try_get()) begin
+        ring(q);
+        held_doorbell[q] = 0;
+        queue_lock[q].put();
+      end
+    end
+  endtask
+
+  // Disturbances, one queue at a time under its lock
+
+  task pause_queue(int unsigned queue);
+    host.enable_queue(queue, 0);
+    env.wait_cycles($urandom_range(3000, 1));
+    host.enable_queue(queue);
+  endtask
+
+  // Jobs that may be dispatched when the abort lands: those with traffic or none to
+  // show, and the first one after them
+  task abort_queue(int unsigned queue);
+    longint unsigned ack;
+    int unsigned head;
+    foreach (sb.pending[queue][i]) begin
+      ev_job job = sb.pending[queue][i];
+      if (i > 2) break;
+      job.prediction.allow(ev_pkg::CplAborted);
+      if (!job.started && job.prediction.status != ev_pkg::CplInvalid) break;
+    end
+    host.abort_queue(queue, ack, 1_000_000);
+    foreach (sb.pending[queue][i]) sb.pending[queue][i].prediction.alternatives.delete();
+    check_paused_head(queue, head);
+    env.wait_cycles($urandom_range(1000, 0));
+    host.enable_queue(queue);
+  endtask
+
+  // The documented withdrawal: disable, read Q_HEAD, then rewrite the slots and the tail
+  task withdraw_tail(int unsigned queue);
+    int unsigned head;
+    int unsigned keep;
+    int unsigned fresh;
+    host.enable_queue(queue, 0);
+    check_paused_head(queue, head);
+    keep = $urandom_range(sb.pending[queue].size(), 0);
+    while (sb.pending[queue].size() > keep) begin
+      withdraw(sb.pending[queue][$]);
+      withdrawn_jobs++;
+    end
+    host.tail[queue] = slot_after(queue, head, keep);
+    fresh = $urandom_range(2, 0);
+    if (host.in_ring[queue] + fresh > host.ring_capacity(queue)) fresh = 0;
+    for (int unsigned j = 0; j < fresh; j++) begin
+      host.submit(traffic_job($sformatf("refill_q%0d_%0d", queue, j)), queue, 0);
+      submitted++;
+    end
+    ring(queue);
+    held_doorbell[queue] = 0;
+    host.enable_queue(queue);
+  endtask
+
+  // A new ring size once the queue has nothing left in its ring or its completions
+  task resize_ring(int unsigned queue);
+    longint unsigned start = env.ctrl.cycle;
+    bit [31:0] status;
+    int unsigned head;
+    int unsigned tail;
+    if (held_doorbell[queue]) ring(queue);
+    held_doorbell[queue] = 0;
+    while (host.in_ring[queue] != 0 && env.ctrl.cycle - start < 400_000) env.wait_cycles(50);
+    host.enable_queue(queue, 0);
+    wait_queue_still(queue, status);
+    if (host.in_ring[queue] != 0) begin
+      host.enable_queue(queue);
+      return;
+    end
+    host.ring_lg[queue] = $urandom_range(4, 1);
+    host.write_reg(queue_reg(queue, RegQSize), host.ring_lg[queue]);
+    sb.configure_ring(queue, host.ring_base[queue], host.ring_lg[queue]);
+    fetch_watch.configure_ring(queue, host.ring_base[queue], host.ring_lg[queue]);
+    host.tail[queue] = 0;
+    host.slot_job[queue].delete();
+    written_tail[queue] = 0;
+    read_pointers(queue, head, tail);
+    if (head != 0 || tail != 0) begin
+      ev_tb_log::error(name, $sformatf(
+                       "queue %0d Q_SIZE written, then head %0d tail %0d", queue, head, tail));
+    end
+    host.enable_queue(queue);
+  endtask
+
+  // With the queue stopped and still, the head is the first slot without a record
+  task check_paused_head(int unsigned queue, output int unsigned head);
+    bit [31:0] status;
+    int unsigned tail;
+    int unsigned expected;
+    wait_queue_still(queue, status);
+    read_pointers(queue, head, tail);
+    expected = (sb.pending[queue].size() != 0) ? sb.pending[queue][0].ring_index : host.tail[queue];
+    if (head != expected) begin
+      ev_tb_log::error(name, $sformatf(
+                       "queue %0d stopped with head %0d, the first slot without a record is %0d",
+                       queue,
+                       head,
+                       expected
+                       ));
+    end
+    if (tail != written_tail[queue]) begin
+      ev_tb_log::error(name, $sformatf(
+                       "queue %0d Q_TAIL reads %0d, written %0d", queue, tail, written_tail[queue]
+                       ));
+    end
+    if (status[QStatusPrefetchedBit]) begin
+      ev_tb_log::error(
+          name, $sformatf(
+          "queue %0d stopped with its entry still buffered (Q_STATUS 0x%0h)", queue, status));
+    end
+  endtask
+
+  // Software leaves the completion ring alone for a while
+  task hold_completions();
+    longint unsigned start = env.ctrl.cycle;
+    host.service_enabled = 0;
+    env.wait_cycles($urandom_range(8000, 500));
+    cq_full_cycles += env.ctrl.cycle - start;
+    host.service_enabled = 1;
+  endtask
+
+  task stop_scheduler();
+    host.set_scheduler(0);
+    env.wait_cycles($urandom_range(2000, 1));
+    host.set_scheduler(1);
+  endtask
+
+  task disturb();
+    while (generating || sb.pending_count() != 0) begin
+      int unsigned queue = $urandom_range(ev_pkg::NumQueues - 1, 0);
+      int unsigned action = $urandom_range(6, 0);
+      env.wait_cycles($urandom_range(3000, 200));
+      if (!generating && sb.pending_count() == 0) break;
+      action_count[action]++;
+      case (action)
+        0, 1, 2, 3: begin
+          queue_lock[queue].get();
+          case (action)
+            0: pause_queue(queue);
+            1: abort_queue(queue);
+            2: withdraw_tail(queue);
+            default: resize_ring(queue);
+          endcase
+          queue_lock[queue].put();
+        end
+        4: hold_completions();
+        5: stop_scheduler();
+        default: memory_profile();
+      endcase
+    end
+  endtask
+
+  virtual task body();
+    longint unsigned expected_records = 0;
+    longint unsigned seen_records = 0;
+    host.setup();
+    foreach (written_tail[q]) written_tail[q] = 0;
+    generating = 1;
+    fork
+      generate_jobs();
+      disturb();
+    join
+    host.wait_done(budget);
+    host.service_enabled = 0;
+    env.wait_cycles(200);
+    host.consume();
+    check_idle();
+
+    // One record per descriptor that software left submitted, and none more
+    foreach (host.records_by_queue[q]) seen_records += host.records_by_queue[q];
+    expected_records = submitted - withdrawn_jobs;
+    if (seen_records != expected_records || sb.records != expected_records) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%0d records consumed and %0d landed for %0d descriptors (%0d submitted, %0d withdrawn)",
+                       seen_records,
+                       sb.records,
+                       expected_records,
+                       submitted,
+                       withdrawn_jobs
+                       ));
+    end
+    foreach (sb.completed[i]) begin
+      if (sb.completed[i].done && sb.completed[i].seen_status == ev_pkg::CplAborted)
+        aborted_records++;
+    end
+    ev_tb_log::info(name, $sformatf(
+                    "%0d submitted, %0d withdrawn, %0d records (%0d ABORTED); %0d pauses, %0d aborts, %0d withdrawals, %0d resizes, %0d completion holds (%0d cycles), %0d scheduler stops, %0d memory profiles",
+                    submitted,
+                    withdrawn_jobs,
+                    sb.records,
+                    aborted_records,
+                    action_count[0],
+                    action_count[1],
+                    action_count[2],
+                    action_count[3],
+                    action_count[4],
+                    cq_full_cycles,
+                    action_count[5],
+                    action_count[6]
+                    ));
+    env.pass_note = $sformatf("(%0d descriptors, %0d records)", submitted, sb.records);
+  endtask
+endclass
+
+function automatic ev_test_base create_rings_test(string test_name, ev_env env);
+  ev_test_tail_rewind tail_rewind;
+  ev_test_ring_accounting ring_accounting;
+  case (test_name)
+    "tail_rewind": begin
+      tail_rewind = new(env);
+      return tail_rewind;
+    end
+    "ring_accounting": begin
+      ring_accounting = new(env);
+      return ring_accounting;
+    end
+    default: return null;
+  endcase
+endfunction
