@@ -343,6 +343,57 @@ Design review findings are named by their failing case. Shapes are written (n, k
        on queue 1 then halts it, and writing ENABLE clears ``Q_STATUS.HALTED`` and
        runs the next slot.
      -
+   * - ``tail_rewind``
+     - Fixed memory latencies, no backpressure and one register access at a time, so
+       that the runs differ only in the cycle of one write. A descriptor is rung on an
+       empty ring and ``Q_TAIL`` is written back to the head while the descriptor is
+       about to be dispatched. What lets it go is held and released a set number of
+       cycles before the write starts, from 40 before to 12 after in steps of one
+       cycle: the read data of its fetch, the write responses of a job on another
+       queue, or a completion slot (a ``CQ_CONS`` write, which shares the write
+       channel and so comes at least a few cycles before or after the rewind). Each
+       run must end in an outcome that the host interface (Descriptor rings) allows.
+       Either the ring is empty with the head on the descriptor, which stays buffered,
+       does not run, and once the tail moves on runs as fetched although software has
+       rewritten its slot under another tag, without the slot being read again. Or the
+       head is one past the tail, the descriptor ran once and nothing after it runs.
+       Along each sweep the outcome may change only once, and the fetch and job sweeps
+       must show both. Then 40 rounds (``+rounds=N``) on two to eight rings at once,
+       with random latencies and the completion service running. Each ring gets one to
+       four descriptors, and 44 to 184 cycles after the doorbells each ring's tail is
+       written back to its first slot without a record, to a slot between that and its
+       tail, or to the slot before it, and the queue is paused straight away. The
+       paused head must be the first slot without a record and ``Q_TAIL`` must read as
+       written. Software keeps the slots up to the tail if it lies ahead of the head,
+       withdraws the rest, which must never run, adds up to two new descriptors and
+       enables the queue, and every kept and new descriptor must complete. At the end
+       the engine must be idle with every head equal to its tail. The outcome of a
+       write in the dispatch cycle itself is chosen with ``+dispatch_rule``: ``past``
+       (the default, the rule as written now) and ``withdraw`` fail a run that runs the
+       descriptor and empties the ring, and ``run`` requires exactly one such run
+       where a sweep crosses the dispatch. A sweep at the ports cannot tell ``past``
+       from ``withdraw``, because a write one cycle after the dispatch leaves the same
+       state as ``past`` and one a cycle before the same as ``withdraw``.
+     -
+   * - ``ring_accounting``
+     - 400 descriptors (``+jobs=N``) over all eight rings of 2 to 16 slots, with a
+       completion ring of 2 to 16 records: short ENCODE jobs, one in five INVALID, and
+       one in five with shards of 512 bytes to 4 KiB, so that aborts find jobs running.
+       Three aborts in four go to the queue of the running job, if one runs.
+       A quarter of the doorbells are held back for a while. Every 200 to 3,000 cycles
+       one of these happens: a queue is paused, aborted, or has descriptors withdrawn
+       from its tail end the way the host interface gives (disable, read ``Q_HEAD``,
+       rewrite slots and tail, enable) with up to two new ones added, a queue gets a
+       new ring size once all its records are consumed, software leaves the completion
+       ring alone for 500 to 8,000 cycles, the scheduler is off for up to 2,000 cycles,
+       or the memory profile changes. After each pause, abort and withdrawal the head
+       must be the first slot without a record, ``Q_TAIL`` must read as written and no
+       entry may stay buffered. At the end the records, counted as they land and as
+       software consumes them, must number the descriptors submitted less those
+       withdrawn, ``STATUS`` must show neither BUSY nor HALTED, no transfer may be
+       outstanding, and every queue must have head and tail at software's tail with no
+       fetch, entry, job, abort or halt left.
+     -
 
 Power, quiesce and throughput tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -216,12 +216,12 @@ class ev_test_tail_rewind extends ev_rings_test;
 
   // Release of the held event, in cycles before the write is started
   int sweep_first = -12;
-  int sweep_last = 28;
+  int sweep_last = 40;
   int unsigned rounds = 40;
 
   int unsigned outcome_count[3][3];
   int unsigned random_rewinds;
-  int unsigned random_past;
+  int unsigned random_overfull;
 
   function new(ev_env env);
     super.new(env, "tail_rewind");
@@ -262,13 +262,21 @@ class ev_test_tail_rewind extends ev_rings_test;
     return (queue + $urandom_range(ev_pkg::NumQueues - 1, 1)) % ev_pkg::NumQueues;
   endfunction
 
-  // Records until the completion ring is full, from INVALID descriptors of one queue
+  // Records until the completion ring is full, from INVALID descriptors of the other
+  // queues, spread so that no ring overflows before software consumes
   task fill_cq(int unsigned queue);
     int unsigned free_slots = (1 << host.cq_lg) - 1;
-    longint unsigned first = sb.records;
+    longint unsigned first;
+    int unsigned filler = other_queue(queue);
     host.consume();
+    first = sb.records;
     for (int unsigned i = 0; i < free_slots; i++) begin
-      submit_now(small_job($sformatf("filler_q%0d_%0d", queue, i), 1), queue);
+      while (filler == queue || host.in_ring[filler] >= host.ring_capacity(
+          filler
+      )) begin
+        filler = (filler + 1) % ev_pkg::NumQueues;
+      end
+      submit_now(small_job($sformatf("filler_q%0d_%0d", filler, i), 1), filler);
     end
     wait_records(first + free_slots, 50_000);
   endtask
@@ -291,6 +299,7 @@ class ev_test_tail_rewind extends ev_rings_test;
     int unsigned head_seen;
     int unsigned tail_seen;
     longint unsigned launch;
+    longint unsigned released;
     bit [31:0] status;
     ev_job job = small_job(
         $sformatf("rewind_%s_%0d", trigger.name(), offset), $urandom_range(3, 0) == 0
@@ -305,7 +314,7 @@ class ev_test_tail_rewind extends ev_rings_test;
         blocker = small_job("blocker", 0);
         submit_now(blocker, other_queue(queue));
       end
-      default: fill_cq(other_queue(queue));
+      default: fill_cq(queue);
     endcase
     submit_now(job, queue);
     if (trigger == AfterFetch) begin
@@ -336,24 +345,27 @@ class ev_test_tail_rewind extends ev_rings_test;
     end
 
     // Release and rewind, in the order that the offset gives
-    launch = env.ctrl.cycle + 40;
+    // The fetch's data is due fetch_latency cycles after its address
+    launch = env.ctrl.cycle + 48;
+    if (trigger == AfterFetch) launch = fetch_watch.last_cycle[queue][head] + fetch_latency + 48;
+    released = launch - longint'(offset);
     if (trigger == AfterSlot) begin
       // Both go through the one write channel of the register port
       if (offset > 0) begin
-        wait_until(launch - offset);
+        wait_until(released);
         release_hold(trigger);
         wait_until(launch);
         write_tail(queue, head);
       end else begin
         wait_until(launch);
         write_tail(queue, head);
-        wait_until(launch - offset);
+        wait_until(released);
         release_hold(trigger);
       end
     end else begin
       fork
         begin
-          wait_until(launch - offset);
+          wait_until(released);
           release_hold(trigger);
         end
         begin
@@ -633,7 +645,7 @@ class ev_test_tail_rewind extends ev_rings_test;
     keep = (tail + size - head) % size;
     if (keep > sb.pending[queue].size()) begin
       keep = 0;
-      random_past++;
+      random_overfull++;
     end
     while (sb.pending[queue].size() > keep) withdraw(sb.pending[queue][$]);
     host.tail[queue] = (head + keep) % size;
@@ -683,10 +695,10 @@ class ev_test_tail_rewind extends ev_rings_test;
                       ));
     end
     ev_tb_log::info(name, $sformatf(
-                    "%0d random rewinds in %0d rounds, %0d left the head past the tail",
+                    "%0d random rewinds in %0d rounds, %0d left the ring holding more than software had put in it",
                     random_rewinds,
                     rounds,
-                    random_past
+                    random_overfull
                     ));
     env.pass_note = $sformatf("(rule %s, %0d random rewinds)", dispatch_rule, random_rewinds);
   endtask
@@ -758,7 +770,7 @@ class ev_test_ring_accounting extends ev_rings_test;
   function ev_job traffic_job(string job_name);
     int unsigned draw = $urandom_range(9, 0);
     if (draw < 2) return small_job(job_name, 1);
-    if (draw < 9) return small_job(job_name, 0);
+    if (draw < 8) return small_job(job_name, 0);
     return encode_job(job_name, $urandom_range(24, 8), 2, 2 * $urandom_range(2048, 256));
   endfunction
 
@@ -811,7 +823,9 @@ class ev_test_ring_accounting extends ev_rings_test;
   // Disturbances, one queue at a time under its lock
 
   task pause_queue(int unsigned queue);
+    int unsigned head;
     host.enable_queue(queue, 0);
+    check_paused_head(queue, head);
     env.wait_cycles($urandom_range(3000, 1));
     host.enable_queue(queue);
   endtask
@@ -938,6 +952,13 @@ class ev_test_ring_accounting extends ev_rings_test;
       env.wait_cycles($urandom_range(3000, 200));
       if (!generating && sb.pending_count() == 0) break;
       action_count[action]++;
+      if (action == 1 && $urandom_range(3, 0) != 0) begin
+        foreach (sb.pending[q]) begin
+          if (sb.pending[q].size() != 0 && sb.pending[q][0].started && !sb.pending[q][0].done) begin
+            queue = q;
+          end
+        end
+      end
       case (action)
         0, 1, 2, 3: begin
           queue_lock[queue].get();
