@@ -220,6 +220,13 @@ class ev_test_tail_rewind extends ev_rings_test;
   int unsigned rounds = 40;
 
   int unsigned outcome_count[3][3];
+
+  // Shape and queue of the job whose end releases the descriptor, fixed for a sweep so
+  // that its write-out takes the same cycles in every run
+  int unsigned blocker_n;
+  int unsigned blocker_lg_t;
+  int unsigned blocker_bytes;
+  int unsigned blocker_queue;
   int unsigned random_rewinds;
   int unsigned random_overfull;
 
@@ -311,8 +318,10 @@ class ev_test_tail_rewind extends ev_rings_test;
       AfterFetch: mem.r_valid_percent = 0;
       AfterJob: begin
         mem.b_valid_percent = 0;
-        blocker = small_job("blocker", 0);
-        submit_now(blocker, other_queue(queue));
+        blocker = host.new_job("blocker", ev_pkg::OpEncode, blocker_n, blocker_lg_t, blocker_bytes);
+        blocker.status_addr = host.alloc(blocker_n);
+        host.place_job(blocker);
+        submit_now(blocker, blocker_queue);
       end
       default: fill_cq(queue);
     endcase
@@ -497,6 +506,10 @@ class ev_test_tail_rewind extends ev_rings_test;
     int runs = 0;
     int unsigned withdrawn = 0;
     string trace = "";
+    blocker_lg_t  = $urandom_range(2, 0);
+    blocker_n     = $urandom_range(16, 2 << blocker_lg_t);
+    blocker_bytes = 2 * $urandom_range(64, 1);
+    blocker_queue = other_queue(queue);
     for (int offset = sweep_first; offset <= sweep_last; offset++) begin
       outcome_e outcome;
       string mark;
@@ -547,7 +560,10 @@ class ev_test_tail_rewind extends ev_rings_test;
                        trace
                        ));
     end
-    if (dispatch_rule == "run" && withdrawn != 0 && first_past <= sweep_last && runs != 1) begin
+    // The completion-slot sweep cannot put the rewind in the dispatch cycle, because the
+    // CQ_CONS write and the rewind take turns on the one write channel
+    if (dispatch_rule == "run" && trigger != AfterSlot && withdrawn != 0 && first_past <= sweep_last &&
+        runs != 1) begin
       ev_tb_log::error(name, $sformatf(
                        "%s sweep: no write ran the head descriptor and left the ring empty (%s)",
                        trigger.name(),
