@@ -367,13 +367,17 @@ Design review findings are named by their failing case. Shapes are written (n, k
        written. Software keeps the slots up to the tail if it lies ahead of the head,
        withdraws the rest, which must never run, adds up to two new descriptors and
        enables the queue, and every kept and new descriptor must complete. At the end
-       the engine must be idle with every head equal to its tail. The outcome of a
-       write in the dispatch cycle itself is chosen with ``+dispatch_rule``: ``past``
-       (the default, the rule as written now) and ``withdraw`` fail a run that runs the
-       descriptor and empties the ring, and ``run`` requires exactly one such run
-       where a sweep crosses the dispatch. A sweep at the ports cannot tell ``past``
-       from ``withdraw``, because a write one cycle after the dispatch leaves the same
-       state as ``past`` and one a cycle before the same as ``withdraw``.
+       the engine must be idle with every head equal to its tail. A write of the head
+       that meets the dispatch must run the descriptor and leave head and tail on the
+       next slot, so the fetch and job sweeps must each show exactly one such run,
+       between the last withdrawn run and the first with the head past the tail. The
+       completion-slot sweep cannot place the write in the dispatch cycle, because the
+       ``CQ_CONS`` write and the rewind take turns on one write channel, and on the
+       design it goes from withdrawn with the rewind first to past the tail with the
+       slot freed first. ``+dispatch_rule=past`` takes the older rule, under which the
+       head steps past the tail in that cycle, and then fails a sweep with a run that
+       empties the ring. On the ev_csr of the older rule the default fails every fetch
+       and job sweep, because no run empties the ring there.
      -
    * - ``ring_accounting``
      - 400 descriptors (``+jobs=N``) over all eight rings of 2 to 16 slots, with a

@@ -204,11 +204,10 @@ class ev_test_tail_rewind extends ev_rings_test;
     AfterSlot
   } trigger_e;
 
-  // Outcome of a write that lands in the dispatch cycle, as the host interface gives it:
-  // "past" lets the head step past the tail, "withdraw" keeps the head, "run" runs the
-  // descriptor and leaves the ring empty. A port-level sweep sees "past" and "withdraw"
-  // alike, because a write one cycle either side of the dispatch gives the same result.
-  string dispatch_rule = "past";
+  // Outcome of a write of the head that lands in the dispatch cycle. "run" is the host
+  // interface's: the descriptor runs and the tail moves to the next slot. "past", where
+  // the head steps past the tail, is the older rule and shows what the sweep sees of it.
+  string dispatch_rule = "run";
 
   // Descriptor fetch latency, long enough that a queue paused right after a rewind
   // drops any fetch that the rewind started
@@ -238,7 +237,7 @@ class ev_test_tail_rewind extends ev_rings_test;
     take_seed();
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("dispatch_rule=%s", dispatch_rule));
-    if (!(dispatch_rule inside {"past", "withdraw", "run"})) begin
+    if (!(dispatch_rule inside {"past", "run"})) begin
       ev_tb_log::error(name, $sformatf("unknown dispatch rule %s", dispatch_rule));
     end
     exact_memory();
@@ -384,13 +383,10 @@ class ev_test_tail_rewind extends ev_rings_test;
       join
     end
 
-    // Freeze the queue at once if the head moved, so that no descriptor fetched after
-    // the rewind can be dispatched before it is seen
-    host.read_reg(queue_reg(queue, RegQHead), status);
-    head_seen = status[15:0];
-    if (head_seen != head) host.enable_queue(queue, 0);
-    host.read_reg(queue_reg(queue, RegQTail), status);
-    tail_seen = status[15:0];
+    // Freeze the queue at once if the head passed the tail, so that no descriptor
+    // fetched after the rewind can be dispatched before it is seen
+    read_pointers(queue, head_seen, tail_seen);
+    if (head_seen != head && tail_seen == head) host.enable_queue(queue, 0);
 
     if (head_seen == head && tail_seen == head) outcome = Withdrawn;
     else if (head_seen == next && tail_seen == next) outcome = RanEmpty;
@@ -423,6 +419,12 @@ class ev_test_tail_rewind extends ev_rings_test;
                            head_seen,
                            tail_seen
                            ));
+        end
+        wait_queue_still(queue, status);
+        if (status[QStatusPrefetchedBit]) begin
+          ev_tb_log::error(
+              name, $sformatf(
+              "%s ran with the ring left empty, but an entry is buffered", job.describe()));
         end
         written_tail[queue] = next;
       end
