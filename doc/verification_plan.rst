@@ -352,32 +352,36 @@ Design review findings are named by their failing case. Shapes are written (n, k
        cycle: the read data of its fetch, the write responses of a job on another
        queue, or a completion slot (a ``CQ_CONS`` write, which shares the write
        channel and so comes at least a few cycles before or after the rewind). Each
-       run must end in an outcome that the host interface (Descriptor rings) allows.
-       Either the ring is empty with the head on the descriptor, which stays buffered,
-       does not run, and once the tail moves on runs as fetched although software has
-       rewritten its slot under another tag, without the slot being read again. Or the
-       head is one past the tail, the descriptor ran once and nothing after it runs.
-       Along each sweep the outcome may change only once, and the fetch and job sweeps
-       must show both. Then 40 rounds (``+rounds=N``) on two to eight rings at once,
-       with random latencies and the completion service running. Each ring gets one to
-       four descriptors, and 44 to 184 cycles after the doorbells each ring's tail is
+       run must end in one of the outcomes of the host interface (Descriptor rings).
+       The write lands before the dispatch: the ring is empty with the head on the
+       descriptor, which stays buffered and does not run, and once the tail moves on it
+       runs as fetched although software has rewritten its slot under another tag,
+       without the slot being read again. The write meets the dispatch: the descriptor
+       runs, head and tail read the next slot and nothing is buffered. The write lands
+       later: the head is one past the tail, the descriptor runs once and nothing after
+              it runs. Along each sweep the outcomes must come in that order, and the fetch and
+       job sweeps must show all three. The runs that end in the middle outcome must
+       share one cycle of release against the rewind, and no other run may have it.
+       For the job sweep that cycle is taken from the record of the job on the other
+       queue, because its end does not move with every step of the release. The
+       completion-slot sweep cannot place the write in the dispatch cycle, because the
+       ``CQ_CONS`` write and the rewind take turns on one write channel, so it goes
+       straight from the first outcome (rewind first) to the last (slot freed first).
+       ``+dispatch_rule=past`` expects the older rule, under which the head steps past
+       the tail in the dispatch cycle, and fails a sweep in which a run empties the
+       ring. Run on the ev_csr of that rule, the default fails every fetch and job
+       sweep. Then 40 rounds (``+rounds=N``) on two to eight rings at once, with random
+       latencies and the completion service running. Each ring gets one to four
+       descriptors, and 44 to 184 cycles after the doorbells each ring's tail is
        written back to its first slot without a record, to a slot between that and its
        tail, or to the slot before it, and the queue is paused straight away. The
-       paused head must be the first slot without a record and ``Q_TAIL`` must read as
-       written. Software keeps the slots up to the tail if it lies ahead of the head,
-       withdraws the rest, which must never run, adds up to two new descriptors and
-       enables the queue, and every kept and new descriptor must complete. At the end
-       the engine must be idle with every head equal to its tail. A write of the head
-       that meets the dispatch must run the descriptor and leave head and tail on the
-       next slot, so the fetch and job sweeps must each show exactly one such run,
-       between the last withdrawn run and the first with the head past the tail. The
-       completion-slot sweep cannot place the write in the dispatch cycle, because the
-       ``CQ_CONS`` write and the rewind take turns on one write channel, and on the
-       design it goes from withdrawn with the rewind first to past the tail with the
-       slot freed first. ``+dispatch_rule=past`` takes the older rule, under which the
-       head steps past the tail in that cycle, and then fails a sweep with a run that
-       empties the ring. On the ev_csr of the older rule the default fails every fetch
-       and job sweep, because no run empties the ring there.
+       paused head must be the first slot without a record, and ``Q_TAIL`` must read as
+       written or equal the head (a write that met a dispatch). Software keeps the slots
+       up to the tail if it lies ahead of the head, withdraws the rest, which must
+       never run, adds up to two new descriptors and enables the queue, and every kept
+       and new descriptor must complete. At the end the engine must be idle with every
+       head equal to its tail. ``+seed=N`` gives another stimulus, and a run takes about
+       60 s of wall time on the shared machine.
      -
    * - ``ring_accounting``
      - 400 descriptors (``+jobs=N``) over all eight rings of 2 to 16 slots, with a
@@ -396,7 +400,8 @@ Design review findings are named by their failing case. Shapes are written (n, k
        software consumes them, must number the descriptors submitted less those
        withdrawn, ``STATUS`` must show neither BUSY nor HALTED, no transfer may be
        outstanding, and every queue must have head and tail at software's tail with no
-       fetch, entry, job, abort or halt left.
+       fetch, entry, job, abort or halt left. ``+seed=N`` gives another stimulus, and a
+       run takes about 40 s of wall time on the shared machine.
      -
 
 Power, quiesce and throughput tests

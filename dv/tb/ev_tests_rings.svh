@@ -299,18 +299,25 @@ class ev_test_tail_rewind extends ev_rings_test;
 
   // One rewind of Q_TAIL to the head while the head descriptor is due to be dispatched.
   // The held event is released offset cycles before the write is started.
-  task trial(int unsigned queue, trigger_e trigger, int offset, output outcome_e outcome);
+  task trial(int unsigned queue, trigger_e trigger, int offset, output outcome_e outcome,
+             output longint release_lag);
     int unsigned head = host.tail[queue];
     int unsigned next = slot_after(queue, head);
     int unsigned head_seen;
     int unsigned tail_seen;
     longint unsigned launch;
     longint unsigned released;
+    longint unsigned write_cycles;
     bit [31:0] status;
     ev_job job = small_job(
         $sformatf("rewind_%s_%0d", trigger.name(), offset), $urandom_range(3, 0) == 0
     );
     ev_job blocker;
+
+    // Every run starts from an idle bus, so that a write response left over from the
+    // run before cannot move the release
+    while (!mem.idle()) @(posedge env.ctrl.clk_i);
+    env.wait_cycles(16);
 
     // Hold the event that lets the descriptor go
     case (trigger)
@@ -379,6 +386,7 @@ class ev_test_tail_rewind extends ev_rings_test;
         begin
           wait_until(launch);
           write_tail(queue, head);
+          write_cycles = env.ctrl.cycle - launch;
         end
       join
     end
@@ -405,7 +413,13 @@ class ev_test_tail_rewind extends ev_rings_test;
     mem.r_valid_percent = 100;
     mem.b_valid_percent = 100;
     ev_tb_log::debug(name, $sformatf(
-                     "%s queue %0d offset %0d: %s", trigger.name(), queue, offset, outcome.name()));
+                     "%s queue %0d offset %0d: %s, rewind answered after %0d cycles",
+                     trigger.name(),
+                     queue,
+                     offset,
+                     outcome.name(),
+                     write_cycles
+                     ));
 
     case (outcome)
       Withdrawn: check_withdrawn(job, head, next);
@@ -442,7 +456,16 @@ class ev_test_tail_rewind extends ev_rings_test;
         host.enable_queue(queue);
       end
     endcase
-    if (blocker != null) wait_job(blocker);
+    // The blocker's record, formed as the descriptor can go, lands a fixed time after
+    // its end, which one cycle of release does not always move
+    release_lag = longint'(released) - longint'(launch);
+    if (blocker != null) begin
+      wait_job(blocker);
+      release_lag = longint'(blocker.record_cycle) - longint'(launch);
+    end
+    ev_tb_log::debug(name, $sformatf(
+                     "offset %0d: release %0d cycles after the rewind started", offset, release_lag
+                     ));
     host.consume();
   endtask
 
@@ -506,6 +529,8 @@ class ev_test_tail_rewind extends ev_rings_test;
     outcome_e seen[$];
     int first_past = sweep_last + 1;
     int runs = 0;
+    longint lags[$];
+    longint run_lag = 0;
     int unsigned withdrawn = 0;
     string trace = "";
     blocker_lg_t  = $urandom_range(2, 0);
@@ -515,7 +540,9 @@ class ev_test_tail_rewind extends ev_rings_test;
     for (int offset = sweep_first; offset <= sweep_last; offset++) begin
       outcome_e outcome;
       string mark;
-      trial(queue, trigger, offset, outcome);
+      longint lag;
+      trial(queue, trigger, offset, outcome, lag);
+      lags.push_back(lag);
       seen.push_back(outcome);
       mark = (outcome == Withdrawn) ? "W" : (outcome == RanEmpty) ? "R" : "P";
       outcome_count[trigger][outcome]++;
@@ -549,10 +576,21 @@ class ev_test_tail_rewind extends ev_rings_test;
       ev_tb_log::error(name, $sformatf(
                        "%s sweep does not cross the dispatch (%s)", trigger.name(), trace));
     end
-    if (runs > 1) begin
-      ev_tb_log::error(
-          name, $sformatf(
-          "%s sweep ran and emptied the ring at %0d offsets (%s)", trigger.name(), runs, trace));
+    // Runs that emptied the ring must all have met the release in the same cycle, and
+    // no other run in that cycle
+    foreach (seen[i]) if (seen[i] == RanEmpty) run_lag = lags[i];
+    foreach (seen[i]) begin
+      if (runs != 0 && (seen[i] == RanEmpty) != (lags[i] == run_lag)) begin
+        ev_tb_log::error(name, $sformatf(
+                         "%s sweep: offset %0d is %s with the release at %0d, runs that emptied the ring at %0d (%s)",
+                         trigger.name(),
+                         sweep_first + i,
+                         seen[i].name(),
+                         lags[i],
+                         run_lag,
+                         trace
+                         ));
+      end
     end
     if (dispatch_rule != "run" && runs != 0) begin
       ev_tb_log::error(name, $sformatf(
@@ -565,7 +603,7 @@ class ev_test_tail_rewind extends ev_rings_test;
     // The completion-slot sweep cannot put the rewind in the dispatch cycle, because the
     // CQ_CONS write and the rewind take turns on the one write channel
     if (dispatch_rule == "run" && trigger != AfterSlot && withdrawn != 0 && first_past <= sweep_last &&
-        runs != 1) begin
+        runs == 0) begin
       ev_tb_log::error(name, $sformatf(
                        "%s sweep: no write ran the head descriptor and left the ring empty (%s)",
                        trigger.name(),
