@@ -343,6 +343,66 @@ Design review findings are named by their failing case. Shapes are written (n, k
        on queue 1 then halts it, and writing ENABLE clears ``Q_STATUS.HALTED`` and
        runs the next slot.
      -
+   * - ``tail_rewind``
+     - Fixed memory latencies, no backpressure and one register access at a time, so
+       that the runs differ only in the cycle of one write. A descriptor is rung on an
+       empty ring and ``Q_TAIL`` is written back to the head while the descriptor is
+       about to be dispatched. What lets it go is held and released a set number of
+       cycles before the write starts, from 40 before to 12 after in steps of one
+       cycle: the read data of its fetch, the write responses of a job on another
+       queue, or a completion slot (a ``CQ_CONS`` write, which shares the write
+       channel and so comes at least a few cycles before or after the rewind). Each
+       run must end in one of the outcomes of the host interface (Descriptor rings).
+       The write lands before the dispatch: the ring is empty with the head on the
+       descriptor, which stays buffered and does not run, and once the tail moves on it
+       runs as fetched although software has rewritten its slot under another tag,
+       without the slot being read again. The write meets the dispatch: the descriptor
+       runs, head and tail read the next slot and nothing is buffered. The write lands
+       later: the head is one past the tail, the descriptor runs once and nothing after
+              it runs. Along each sweep the outcomes must come in that order, and the fetch and
+       job sweeps must show all three. The runs that end in the middle outcome must
+       share one cycle of release against the rewind, and no other run may have it.
+       For the job sweep that cycle is taken from the record of the job on the other
+       queue, because its end does not move with every step of the release. The
+       completion-slot sweep cannot place the write in the dispatch cycle, because the
+       ``CQ_CONS`` write and the rewind take turns on one write channel, so it goes
+       straight from the first outcome (rewind first) to the last (slot freed first).
+       ``+dispatch_rule=past`` expects the older rule, under which the head steps past
+       the tail in the dispatch cycle, and fails a sweep in which a run empties the
+       ring. Run on the ev_csr of that rule, the default fails every fetch and job
+       sweep. Then 40 rounds (``+rounds=N``) on two to eight rings at once, with random
+       latencies and the completion service running. Each ring gets one to four
+       descriptors, and 44 to 184 cycles after the doorbells each ring's tail is
+       written back to its first slot without a record, to a slot between that and its
+       tail, or to the slot before it, and the queue is paused straight away. The
+       paused head must be the first slot without a record, and ``Q_TAIL`` must read as
+       written or equal the head (a write that met a dispatch). Software keeps the slots
+       up to the tail if it lies ahead of the head, withdraws the rest, which must
+       never run, adds up to two new descriptors and enables the queue, and every kept
+       and new descriptor must complete. At the end the engine must be idle with every
+       head equal to its tail. ``+seed=N`` gives another stimulus, and a run takes about
+       60 s of wall time on the shared machine.
+     -
+   * - ``ring_accounting``
+     - 400 descriptors (``+jobs=N``) over all eight rings of 2 to 16 slots, with a
+       completion ring of 2 to 16 records: short ENCODE jobs, one in five INVALID, and
+       one in five with shards of 512 bytes to 4 KiB, so that aborts find jobs running.
+       Three aborts in four go to the queue of the running job, if one runs.
+       A quarter of the doorbells are held back for a while. Every 200 to 3,000 cycles
+       one of these happens: a queue is paused, aborted, or has descriptors withdrawn
+       from its tail end the way the host interface gives (disable, read ``Q_HEAD``,
+       rewrite slots and tail, enable) with up to two new ones added, a queue gets a
+       new ring size once all its records are consumed, software leaves the completion
+       ring alone for 500 to 8,000 cycles, the scheduler is off for up to 2,000 cycles,
+       or the memory profile changes. After each pause, abort and withdrawal the head
+       must be the first slot without a record, ``Q_TAIL`` must read as written and no
+       entry may stay buffered. At the end the records, counted as they land and as
+       software consumes them, must number the descriptors submitted less those
+       withdrawn, ``STATUS`` must show neither BUSY nor HALTED, no transfer may be
+       outstanding, and every queue must have head and tail at software's tail with no
+       fetch, entry, job, abort or halt left. ``+seed=N`` gives another stimulus, and a
+       run takes about 40 s of wall time on the shared machine.
+     -
 
 Power, quiesce and throughput tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
