@@ -9,7 +9,9 @@ module ev_ring_harness
     parameter bit FetchErrors = 1'b1,
     // Cycles of reset at the start of a proof: two is what the reset synchronizer in
     // front of ev_csr gives, one is the shortest reset that the block must survive
-    parameter int unsigned ResetCycles = 2
+    parameter int unsigned ResetCycles = 2,
+    // Let the host also write Q_TAIL back to the head (the dispatch_queued proof)
+    parameter bit TailRewind = 1'b0
 ) (
     input logic    clk_i,
     input logic    rst_ni,
@@ -187,6 +189,7 @@ module ev_ring_harness
   write_kind_e                               cur_kind_q;
   logic                    [ActiveWidth-1:0] cur_queue_q;
   logic                                      cur_flag_q;
+  logic                                      cur_rewind_q;
 
   logic                                      ctrl_on_q;
   logic                                      ctrl_sure_q;
@@ -300,12 +303,18 @@ module ev_ring_harness
   ring_index_t                   cq_cons_step;
   ring_index_t                   cq_cons_written;
   ring_index_t [  NumActive-1:0] tail_written;
+  logic                          pick_rewind;
+  logic                          tail_pick_allowed;
+  ring_index_t [  NumActive-1:0] head_now;
 
   assign init_done = (32'(init_step_q) >= InitSteps);
   assign pick_queue = init_done ? ActiveWidth'(choice_i.host_queue) : ActiveWidth'(init_step_q);
   assign pick_queue_ok = (32'(pick_queue) < NumActive);
   assign tail_step = (choice_i.host_flag && LgRing > 1) ? ring_index_t'(2) : ring_index_t'(1);
-  assign pick_tail = (tail_written[pick_queue] + tail_step) & RingMask;
+  assign pick_rewind = TailRewind && choice_i.host_weight[0];
+  assign tail_pick_allowed = pick_queue_ok && (pick_rewind || tail_allowed[pick_queue]);
+  assign pick_tail = pick_rewind ? head_now[pick_queue] :
+      (tail_written[pick_queue] + tail_step) & RingMask;
   assign cq_cons_written = cq_cons_inflight_q ? cq_cons_new_q : cq_cons_q;
   assign cq_cons_step = (cq_cons_written == cq_prod_q) ? '0 : ring_index_t'(1);
   assign pick_cons = choice_i.host_flag ? cq_prod_q : ((cq_cons_written + cq_cons_step) & CqMask);
@@ -335,7 +344,7 @@ module ev_ring_harness
         MenuEnable: if (pick_queue_ok && enable_allowed[pick_queue]) pick_kind = WrEnable;
         MenuPause: if (pick_queue_ok) pick_kind = WrPause;
         MenuAbort: if (pick_queue_ok && abort_allowed[pick_queue]) pick_kind = WrAbort;
-        MenuTail: if (pick_queue_ok && tail_allowed[pick_queue]) pick_kind = WrTail;
+        MenuTail: if (tail_pick_allowed) pick_kind = WrTail;
         MenuConsume: pick_kind = WrConsume;
         MenuIrq: begin
           if (pick_queue_ok && !irq_enabled_q[pick_queue]) pick_kind = WrIrqEnable;
@@ -545,6 +554,7 @@ module ev_ring_harness
       cur_kind_q <= WrNone;
       cur_queue_q <= '0;
       cur_flag_q <= 1'b0;
+      cur_rewind_q <= 1'b0;
       ctrl_on_q <= 1'b0;
       ctrl_sure_q <= 1'b1;
       cq_prod_q <= '0;
@@ -619,9 +629,10 @@ module ev_ring_harness
 
       // Host writes
       if (host_start) begin
-        cur_kind_q  <= pick_kind;
-        cur_queue_q <= pick_queue;
-        cur_flag_q  <= choice_i.host_flag;
+        cur_kind_q   <= pick_kind;
+        cur_queue_q  <= pick_queue;
+        cur_flag_q   <= choice_i.host_flag;
+        cur_rewind_q <= pick_rewind;
         if (!init_done) init_step_q <= init_step_q + 1'b1;
       end
 
@@ -782,6 +793,77 @@ module ev_ring_harness
         buf_state_q[queue]   <= state;
         error_grace_q[queue] <= grace;
       end
+    end
+  end
+
+  // Descriptors queued as the host sees them, for dispatch_queued. The ports show a
+  // register write one cycle after it lands (its first BVALID), a job dispatch one cycle
+  // after it (job_valid_o) and a fetch-error dispatch two cycles after it (its record), so
+  // we date each event back to its own cycle before counting.
+  ring_index_t [NumActive-1:0] queued_q;
+  ring_index_t [NumActive-1:0] queued_before_q;
+  ring_index_t [NumActive-1:0] seen_head_q;
+  queue_set_t                  landed_prev_q;
+  queue_set_t                  landed_head_prev_q;
+
+  queue_set_t                  job_dispatch;
+  queue_set_t                  error_dispatch;
+  queue_set_t                  landing;
+  queue_set_t                  landing_head;
+  queue_set_t                  job_queued_ok;
+  queue_set_t                  error_queued_ok;
+  ring_index_t [NumActive-1:0] head_landing;
+  ring_index_t [NumActive-1:0] queued_mid;
+  ring_index_t [NumActive-1:0] queued_next;
+
+  always_comb begin
+    for (int unsigned queue = 0; queue < NumActive; queue++) begin
+      job_dispatch[queue] = job_start && 32'(job_queue) == queue;
+      error_dispatch[queue] = cpl_start && record_status == ev_pkg::CplFetchError &&
+          32'(record_queue) == queue;
+      head_now[queue] = (seen_head_q[queue] + ring_index_t'(job_dispatch[queue]) +
+                         ring_index_t'(error_dispatch[queue])) & RingMask;
+
+      // A fetch-error dispatch happened before a write that is seen in this cycle, or in
+      // the cycle of the write seen in the last one. Only a write back to the head then
+      // keeps the ring empty.
+      error_queued_ok[queue] = !error_dispatch[queue] ||
+          (landed_prev_q[queue] ? queued_before_q[queue] : queued_q[queue]) != '0;
+      queued_mid[queue] = queued_q[queue];
+      if (error_dispatch[queue] && !(landed_prev_q[queue] && landed_head_prev_q[queue])) begin
+        queued_mid[queue] = (queued_q[queue] - 1'b1) & RingMask;
+      end
+
+      // A job dispatched in the cycle that a tail write lands was decided before it. A
+      // tail equal to the head being dispatched leaves the ring empty, whether the
+      // dispatch goes ahead or is withdrawn.
+      head_landing[queue] = (seen_head_q[queue] + ring_index_t'(error_dispatch[queue])) & RingMask;
+      landing[queue] = tail_effect[queue];
+      landing_head[queue] = tail_effect[queue] && tail_new_q[queue] == head_landing[queue];
+      job_queued_ok[queue] = !job_dispatch[queue] || queued_mid[queue] != '0;
+      if (landing_head[queue]) queued_next[queue] = '0;
+      else if (landing[queue]) begin
+        queued_next[queue] = (tail_new_q[queue] - head_landing[queue] -
+                              ring_index_t'(job_dispatch[queue])) & RingMask;
+      end else begin
+        queued_next[queue] = (queued_mid[queue] - ring_index_t'(job_dispatch[queue])) & RingMask;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+      queued_before_q <= '0;
+      seen_head_q <= '0;
+      landed_prev_q <= '0;
+      landed_head_prev_q <= '0;
+    end else begin
+      queued_q <= queued_next;
+      queued_before_q <= queued_mid;
+      seen_head_q <= head_now;
+      landed_prev_q <= landing;
+      landed_head_prev_q <= landing_head;
     end
   end
 
@@ -997,6 +1079,27 @@ module ev_ring_harness
     end
   end
 
+  // The host writes back the head that it would read, so a dispatch meets the write
+  // only in the cycle that the write lands. A write that a dispatch has already
+  // overtaken is a backward tail like any other and is left out.
+  if (TailRewind) begin : g_rewind
+    queue_set_t rewind_landing;
+    assign rewind_landing = landing & {NumActive{cur_rewind_q}};
+
+    always_comb begin
+      if (rst_ni) assume (&(~rewind_landing | landing_head));
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        dispatch_queued : assert (&(job_queued_ok & error_queued_ok));
+
+        cover_rewind_job : cover (|(rewind_landing & job_dispatch));
+        cover_rewind_error : cover (|(landed_prev_q & landed_head_prev_q & error_dispatch));
+      end
+    end
+  end
+
   // A completion ring of two slots holds one record, so no job can run beside it
   if (LgCq > 1) begin : g_overlap_cover
     always_ff @(posedge clk_i) begin
@@ -1021,6 +1124,7 @@ module ev_ring_harness
   dispatch_entry : assert property (job_start |-> dispatch_entry_holds);
   record_owner : assert property (cpl_start |-> record_owner_holds);
   fetch_single : assert property (fetch_start |-> fetch_single_holds);
+  dispatch_queued : assert property (&(job_queued_ok & error_queued_ok));
   end_taken : assert property (job_end_valid |-> ##[0:JobEndTaken-1] job_end_ready);
   record_due : assert property (not (record_stall [* RecordDue]));
   dispatch_due : assert property (not (dispatch_stall [* DispatchDue]));

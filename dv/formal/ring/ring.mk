@@ -19,7 +19,9 @@ RING_PDR_SIZES = q2_r2
 RING_PDR_TASKS = $(foreach size,$(RING_PDR_SIZES),$(addprefix pdr_$(size)_,$(RING_PDR_PROPS)))
 RING_BMC_TASKS = bmc_q2_r2 bmc_q3_r2 bmc_q2_r4
 RING_COVER_TASKS = cover_q2_r2 cover_q2_r4
-RING_TASKS = $(RING_PDR_TASKS) $(RING_BMC_TASKS) $(RING_COVER_TASKS)
+# The host may also write Q_TAIL back to the head in these two
+RING_REWIND_TASKS = pdr_q2_r2_dispatch_queued cover_q2_r2_rewind
+RING_TASKS = $(RING_PDR_TASKS) $(RING_BMC_TASKS) $(RING_COVER_TASKS) $(RING_REWIND_TASKS)
 
 # formal-ci runs bmc_q2_r4 to 36 cycles, the depth at which cover_q2_r4 reaches a job
 # beside a record, and every other task as make formal does

@@ -11,7 +11,10 @@
 # abort_forward all of them. bmc_q2_r2_abort_owner and bmc_q2_r2_dispatch_entry check
 # the two properties alone to depth 46, where cover_q2_r2 reaches its last cover; they
 # are not in make formal. bmc_q2_r4_ci is bmc_q2_r4 at 36 cycles, where cover_q2_r4
-# reaches its cover, and runs in make formal-ci in its place.
+# reaches its cover, and runs in make formal-ci in its place. pdr_q2_r2_dispatch_queued
+# and cover_q2_r2_rewind let the host write Q_TAIL back to the head. The first runs a
+# basecase BMC to 32 cycles beside abc pdr, so that a head which passes the tail shows
+# up as a trace without waiting for pdr to reach that depth.
 [tasks]
 pdr_q2_r2_record_order q2 r2 pdr record_order
 pdr_q2_r2_record_single q2 r2 pdr record_single
@@ -81,6 +84,8 @@ bmc_q2_r2_abort_owner q2 r2 bmc abort_owner
 bmc_q2_r2_dispatch_entry q2 r2 bmc dispatch_entry
 cover_q2_r2 q2 r2 cover
 cover_q2_r4 q2 r4 cover ovl
+pdr_q2_r2_dispatch_queued q2 r2 pdr rewind dispatch_queued
+cover_q2_r2_rewind q2 r2 cover rewind rewind_cover
 quick_q2_r2 q2 r2 bmc
 quick_q2_r2_reset1 q2 r2 bmc reset1
 
@@ -97,12 +102,15 @@ bmc_q2_r2_abort_owner: depth 46
 bmc_q2_r2_dispatch_entry: depth 46
 cover_q2_r2: depth 46
 cover_q2_r4: depth 36
+cover_q2_r2_rewind: depth 30
+pdr_q2_r2_dispatch_queued: depth 32
 quick_q2_r2: depth 20
 quick_q2_r2_reset1: depth 22
 
 [engines]
 pdr: abc pdr
 ~pdr: smtbmc bitwuzla
+dispatch_queued: smtbmc --basecase bitwuzla
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS rtl/pkg/ev_pkg.sv -f rtl/csr/ev_csr.f \
@@ -112,9 +120,12 @@ read_slang -DFORMAL -DSYNTHESIS rtl/pkg/ev_pkg.sv -f rtl/csr/ev_csr.f \
 q2: -G NumActive=2 \
 q3: -G NumActive=3 \
 reset1: -G ResetCycles=1 \
+rewind: -G TailRewind=1 \
 r2: -G LgRing=1 -G LgCq=1
 r4: -G LgRing=2 -G LgCq=2
 prep -top ev_ring_harness
+rewind_cover: chformal -assert -remove
+rewind_cover: chformal -cover -remove t:$check c:*cover_rewind_* %d
 ovl: chformal -cover -remove t:$check c:*cover_overlap %d
 record_order: chformal -assert -remove t:$check c:record_order %d
 record_single: chformal -assert -remove t:$check c:record_single %d
@@ -136,6 +147,7 @@ abort_held: chformal -assert -remove t:$check c:abort_held %d
 fetch_stable: chformal -assert -remove t:$check c:fetch_stable %d
 job_stable: chformal -assert -remove t:$check c:job_stable %d
 cpl_stable: chformal -assert -remove t:$check c:cpl_stable %d
+dispatch_queued: chformal -assert -remove t:$check c:*dispatch_queued %d
 
 [files]
 rtl/pkg/ev_pkg.sv rtl/pkg/ev_pkg.sv
