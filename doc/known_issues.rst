@@ -46,9 +46,10 @@ Features not built
        them, now meet setup after synthesis (see Paths through a part). Every part synthesized on ``b0e5b16`` is
        at or below about 40,000 cells, ``wdma`` at 40,185 with its issue stage cut out
        as ``wdma_issue``. ``spad``, ``loc_store`` and the top part were not synthesized
-       on this RTL. The hold side of a cut is not budgeted: every cut input assumes
-       5 % of the cycle outside, as the block's inputs do, but the sending part is
-       only held to an output minimum delay of 0. The top part's 21,468 ports give it
+       on this RTL. The hold side of a cut is now budgeted (a cut output has a minimum
+       output delay of -5 %, matching the 5 % that every input assumes), but the
+       seven parts routed before that change were checked only against an output
+       minimum delay of 0, and they have not been run again. The top part's 21,468 ports give it
        a die of about 715 um.
    * - Paths through a part
      - A path that enters a unit's part at one cut port and leaves it at another
@@ -97,9 +98,9 @@ Features not built
      - ``make synth`` meets 360 MHz on ``d93955c`` with an ideal clock and no wire
        model (+767.8 ps setup at the slow corner, +1.4 ps hold at the fast corner after
        the hold repair, see the implementation notes, Full-size synthesis by modules).
-       ``synth-unit-xform`` and ``synth-unit-wdma`` were not run on
-       ``d93955c``, so their unit figures are from older RTL. No figure after synthesis
-       includes the clock tree or routed wires.
+       ``synth-unit-xform`` and ``synth-unit-wdma`` meet 360 MHz on ``560b336`` with
+       +1,330 ps and +829 ps (see the implementation notes, Results after synthesis).
+       No figure after synthesis includes the clock tree or routed wires.
    * - Gate-level checks
      - Every gate-level check has run on the layout build's netlist only, from
        ``make synth-layout``. Both top-level tests pass on it with one seed each, and
@@ -230,7 +231,9 @@ Weaknesses found by review
        completion request come from registers (see Paths through a part). An earlier
        ``synth-unit-wdma`` gave +512 ps, worst from ``ptr_q`` to ``beat_ready_o``, with
        81,491 cells and 12,569 flops, and an earlier ``synth-unit-xform`` +1,319 ps.
-       ``synth-unit-xform`` and ``-wdma`` have not been run since. ``synth-unit-rdma``
+       On ``560b336`` ``synth-unit-wdma`` gives +829 ps, worst from ``take_slot_o`` to
+       ``status_ready_o``, with 75,553 cells and 12,605 flops, and ``synth-unit-xform``
+       +1,330 ps. ``synth-unit-rdma``
        and ``synth-unit-loc`` now finish, synthesized module by module, with +878 ps and
        +1,069 ps. ``synth-unit-loc`` and ``synth-unit-kes`` fail hold at the fast corner
        by 1.9 ps. In both the write-data register of a store bank feeds a
@@ -415,12 +418,16 @@ Weaknesses found by review
        reset ends.
    * - A tail written back to the head
      - The host interface (Descriptor rings) defines a ``Q_TAIL`` written back to
-       ``Q_HEAD``: nothing more is dispatched and the buffered descriptor is kept.
-       A write that lands in the cycle that the head descriptor is dispatched cannot
-       stop that dispatch, because the candidate is registered, so the head steps past
-       the tail and the ring looks full. No test reaches that cycle, and the ring
-       proofs only move the tail forward. ``csr-test-tail_rewind`` checks the defined
-       outcome, and mutant row 83 shows ``not_past_tail_a`` firing on the old rule.
+       ``Q_HEAD``, also in the cycle that the head is dispatched, where the descriptor
+       runs and the ring ends empty. The old head written one cycle or more after its
+       dispatch still leaves the tail one behind the head, so the ring looks full and
+       old slots run. The engine cannot tell that write from one that fills the ring,
+       and the interface tells software to withdraw descriptors by clearing the enable.
+       ``csr-test-tail_rewind`` checks the write with the head buffered (mutant row
+       83), and ``csr-test-tail_race`` places it from four cycles before to four after
+       the dispatch (mutant row 84). No top-level test writes the tail back, and the
+       ring proofs only move the tail forward, so only the unit tests reach the case
+       that ``head_not_passed_a`` guards.
    * - Refill and write-out rows
      - ``ev_top_rows_check`` lets a refill write a row of B through when ev_loc marked
        the row while that half was away from the array, so a refill fault that writes
