@@ -997,7 +997,7 @@ module ev_ring_harness
   logic formal_resume_after_error;
   logic formal_stale_discard;
   logic formal_buffer_dropped;
-  assign formal_two_queues = formal_recorded_q[0] && formal_recorded_q[1];
+  assign formal_two_queues = $countones(formal_recorded_q) >= 2;
   assign formal_resume_after_error = job_start && job_queue_ok && formal_error_recorded_q[jq];
   assign formal_stale_discard = fetch_rsp_fire && (32'(rsp_queue) < NumActive) &&
       fetch_stale_q[rsp_queue[ActiveWidth-1:0]];
@@ -1090,9 +1090,74 @@ module ev_ring_harness
       if (rst_ni) assume (&(~rewind_landing | landing_head));
     end
 
+    // Lemmas for the unbounded proof: the event dates above, ev_csr's head and tail
+    // against the count, and the doorbell data. They read ev_csr_queue's ports and its
+    // tail register.
+    queue_set_t job_dispatch_q;
+    queue_set_t error_dispatch_q;
+    queue_set_t error_dispatch_qq;
+    queue_set_t tail_write_q;
+    queue_set_t lemma_dates;
+    queue_set_t lemma_head;
+    queue_set_t lemma_tail;
+    queue_set_t lemma_write;
+
+    for (genvar queue = 0; queue < NumActive; queue++) begin : g_queue
+      logic                                  dispatch;
+      logic                                  entry_error;
+      logic                                  tail_write;
+      logic [ev_csr_regs_pkg::SlotWidth-1:0] head;
+      logic [ev_csr_regs_pkg::SlotWidth-1:0] tail;
+      ring_index_t                           held;
+
+      assign dispatch = u_csr.g_queue[queue].u_queue.dispatch_i;
+      assign entry_error = u_csr.g_queue[queue].u_queue.entry_error_o;
+      assign tail_write = u_csr.g_queue[queue].u_queue.write_valid_i &&
+          u_csr.g_queue[queue].u_queue.write_addr_i == queue_reg(queue, ev_csr_regs_pkg::QRegTail);
+      assign head = u_csr.g_queue[queue].u_queue.head_o;
+      assign tail = u_csr.g_queue[queue].u_queue.tail_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          job_dispatch_q[queue] <= 1'b0;
+          error_dispatch_q[queue] <= 1'b0;
+          error_dispatch_qq[queue] <= 1'b0;
+          tail_write_q[queue] <= 1'b0;
+        end else begin
+          job_dispatch_q[queue] <= dispatch && !entry_error;
+          error_dispatch_q[queue] <= dispatch && entry_error;
+          error_dispatch_qq[queue] <= error_dispatch_q[queue];
+          tail_write_q[queue] <= tail_write;
+        end
+      end
+
+      // A fetch-error dispatch of the last cycle is not counted yet
+      assign held = (queued_next[queue] -
+                     ring_index_t'(error_dispatch_q[queue] && !landing_head[queue])) & RingMask;
+      assign lemma_dates[queue] = job_dispatch[queue] == job_dispatch_q[queue] &&
+          error_dispatch[queue] == error_dispatch_qq[queue] &&
+          landing[queue] == tail_write_q[queue];
+      assign lemma_head[queue] = ring_index_t'(head) ==
+          ((head_now[queue] + ring_index_t'(error_dispatch_q[queue])) & RingMask);
+      assign lemma_tail[queue] = ((ring_index_t'(tail) - ring_index_t'(head)) & RingMask) == held &&
+          (ring_index_t'(tail) & ~RingMask) == '0 && (ring_index_t'(head) & ~RingMask) == '0;
+      assign lemma_write[queue] = (tail_new_q[queue] & ~RingMask) == '0 && (!tail_write ||
+          (tail_inflight_q[queue] &&
+           u_csr.g_queue[queue].u_queue.write_data_i == reg_data_t'(tail_new_q[queue])));
+    end
+
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
         dispatch_queued : assert (&(job_queued_ok & error_queued_ok));
+        lemma_rewind_dates : assert (&lemma_dates);
+        lemma_rewind_head : assert (&lemma_head);
+        lemma_rewind_tail : assert (&lemma_tail);
+        lemma_rewind_write : assert (&lemma_write);
+
+        // abc pdr proves each assertion on its own, so the unbounded task proves the
+        // property and its lemmas as one
+        dispatch_queued_lemmas : assert (&(job_queued_ok & error_queued_ok) && &lemma_dates &&
+                                         &lemma_head && &lemma_tail && &lemma_write);
 
         cover_rewind_job : cover (|(rewind_landing & job_dispatch));
         cover_rewind_error : cover (|(landed_prev_q & landed_head_prev_q & error_dispatch));

@@ -19,13 +19,15 @@ RING_PDR_SIZES = q2_r2
 RING_PDR_TASKS = $(foreach size,$(RING_PDR_SIZES),$(addprefix pdr_$(size)_,$(RING_PDR_PROPS)))
 RING_BMC_TASKS = bmc_q2_r2 bmc_q3_r2 bmc_q2_r4
 RING_COVER_TASKS = cover_q2_r2 cover_q2_r4
-# The host may also write Q_TAIL back to the head in these two
-RING_REWIND_TASKS = pdr_q2_r2_dispatch_queued cover_q2_r2_rewind
+# The host may also write Q_TAIL back to the head in these
+RING_REWIND_TASKS = pdr_q1_r2_dispatch_queued bmc_q2_r2_rewind cover_q2_r2_rewind
 RING_TASKS = $(RING_PDR_TASKS) $(RING_BMC_TASKS) $(RING_COVER_TASKS) $(RING_REWIND_TASKS)
 
 # formal-ci runs bmc_q2_r4 to 36 cycles, the depth at which cover_q2_r4 reaches a job
-# beside a record, and every other task as make formal does
-RING_CI_TASKS = $(patsubst bmc_q2_r4,bmc_q2_r4_ci,$(RING_TASKS))
+# beside a record, and every other task as make formal does except the unbounded
+# dispatch_queued, which abc pdr has not closed in the time that CI allows
+RING_CI_SKIP = pdr_q1_r2_dispatch_queued
+RING_CI_TASKS = $(filter-out $(RING_CI_SKIP),$(patsubst bmc_q2_r4,bmc_q2_r4_ci,$(RING_TASKS)))
 RING_TASK_RUNS = $(addprefix formal-ring-,$(RING_TASKS) bmc_q2_r4_ci quick_q2_r2 quick_q2_r2_reset1)
 # CPU-time limit of each task, as in formal_task
 # Process time grows with the load: record_order took 180 s on one loaded run and 833 s

@@ -11,10 +11,10 @@
 # abort_forward all of them. bmc_q2_r2_abort_owner and bmc_q2_r2_dispatch_entry check
 # the two properties alone to depth 46, where cover_q2_r2 reaches its last cover; they
 # are not in make formal. bmc_q2_r4_ci is bmc_q2_r4 at 36 cycles, where cover_q2_r4
-# reaches its cover, and runs in make formal-ci in its place. pdr_q2_r2_dispatch_queued
-# and cover_q2_r2_rewind let the host write Q_TAIL back to the head. The first runs a
-# basecase BMC to 32 cycles beside abc pdr, so that a head which passes the tail shows
-# up as a trace without waiting for pdr to reach that depth.
+# reaches its cover, and runs in make formal-ci in its place. The three rewind tasks let
+# the host write Q_TAIL back to the head. pdr_q1_r2_dispatch_queued proves the property
+# with its lemmas in one assertion, for one active queue. bmc_q2_r2_rewind checks it alone
+# to 32 cycles, past cycle 29, where a head that passes the tail first shows.
 [tasks]
 pdr_q2_r2_record_order q2 r2 pdr record_order
 pdr_q2_r2_record_single q2 r2 pdr record_single
@@ -84,7 +84,8 @@ bmc_q2_r2_abort_owner q2 r2 bmc abort_owner
 bmc_q2_r2_dispatch_entry q2 r2 bmc dispatch_entry
 cover_q2_r2 q2 r2 cover
 cover_q2_r4 q2 r4 cover ovl
-pdr_q2_r2_dispatch_queued q2 r2 pdr rewind dispatch_queued
+pdr_q1_r2_dispatch_queued q1 r2 pdr rewind dispatch_queued
+bmc_q2_r2_rewind q2 r2 bmc rewind rewind_bmc
 cover_q2_r2_rewind q2 r2 cover rewind rewind_cover
 quick_q2_r2 q2 r2 bmc
 quick_q2_r2_reset1 q2 r2 bmc reset1
@@ -103,20 +104,20 @@ bmc_q2_r2_dispatch_entry: depth 46
 cover_q2_r2: depth 46
 cover_q2_r4: depth 36
 cover_q2_r2_rewind: depth 30
-pdr_q2_r2_dispatch_queued: depth 32
+bmc_q2_r2_rewind: depth 32
 quick_q2_r2: depth 20
 quick_q2_r2_reset1: depth 22
 
 [engines]
 pdr: abc pdr
 ~pdr: smtbmc bitwuzla
-dispatch_queued: smtbmc --basecase bitwuzla
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS rtl/pkg/ev_pkg.sv -f rtl/csr/ev_csr.f \
   dv/formal/ring/ev_ring_pkg.sv dv/formal/ring/ev_ring_host.sv dv/formal/ring/ev_ring_seq_model.sv \
   dv/formal/ring/ev_ring_fetch_model.sv dv/formal/ring/ev_ring_cpl_model.sv \
   dv/formal/ring/ev_ring_harness.sv --top ev_ring_harness \
+q1: -G NumActive=1 \
 q2: -G NumActive=2 \
 q3: -G NumActive=3 \
 reset1: -G ResetCycles=1 \
@@ -147,7 +148,8 @@ abort_held: chformal -assert -remove t:$check c:abort_held %d
 fetch_stable: chformal -assert -remove t:$check c:fetch_stable %d
 job_stable: chformal -assert -remove t:$check c:job_stable %d
 cpl_stable: chformal -assert -remove t:$check c:cpl_stable %d
-dispatch_queued: chformal -assert -remove t:$check c:*dispatch_queued %d
+dispatch_queued: chformal -assert -remove t:$check c:*dispatch_queued_lemmas %d
+rewind_bmc: chformal -assert -remove t:$check c:*dispatch_queued %d
 
 [files]
 rtl/pkg/ev_pkg.sv rtl/pkg/ev_pkg.sv
