@@ -1502,7 +1502,9 @@ the target. Depths count clock cycles from the start of reset.
      - ev_csr with models of the host, ev_rdma, ev_seq and ev_wdma
      - 21 ``pdr_q2_r2`` proofs (abc pdr, unbounded), ``bmc_q2_r2`` (smtbmc bitwuzla, 32),
        ``bmc_q2_r4`` (40, and 36 in ``make formal-ci``), ``bmc_q3_r2`` (24),
-       ``cover_q2_r2`` (46), ``cover_q2_r4`` (36)
+       ``cover_q2_r2`` (46), ``cover_q2_r4`` (36), and with ``Q_TAIL`` written back
+       to the head ``pdr_q1_r2_dispatch_queued`` (abc pdr, unbounded, one active
+       queue), ``bmc_q2_r2_rewind`` (32) and ``cover_q2_r2_rewind`` (30)
      - 1,800 s, 3,600 s for ``bmc_q2_r2`` and ``bmc_q2_r4``
    * - ``formal-route``
      - ev_seq_route, three owners offering at once, 4-bit payloads
@@ -1526,6 +1528,17 @@ record. ``record_owner``, ``dispatch_enabled``, ``fetch_enabled`` and ``abort_fo
 keep the abort, entry and enable lemmas beside their property, and none of them needed
 a bound. ``dispatch_order``, ``fetch_slot``, ``dispatch_due``, ``fetch_due`` and
 ``ack_due`` are bounded only (see the known-issues list, Formal proofs in CI).
+
+``dispatch_queued`` checks a ``Q_TAIL`` written back to the head, which the host of the
+three rewind tasks may do at any time. The harness counts the descriptors that the host
+has submitted and not withdrawn, and a dispatch with nothing counted fails, so the head
+never passes the tail. It dates each register write, dispatch and fetch-error record to
+the cycle in which ev_csr acted on it, so that a write-back landing in the cycle of the
+head's dispatch is told apart from one landing a cycle later, after which the host
+interface lets old slots run. The property holds whether that dispatch is withdrawn or runs with
+the ring left empty, and the interface defines the second. The unbounded proof is for one
+active queue and keeps lemmas on ev_csr_queue's head, tail, dispatch and register strobe
+in the same assertion. With two queues it is bounded at 32 cycles.
 
 Pass and buffer ports
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1823,6 +1836,16 @@ time in seconds. The ``pdr_q2_r2`` tasks are unbounded.
 
 ``formal-fix`` was added after these runs. In the ``.ci/run`` on the tree that added it,
 ``formal-fix-prove`` and ``formal-fix-cover`` passed in 8 s and 9 s of process time.
+
+The three rewind tasks were also added after these runs, and were run on their own
+(load average 11 to 15). ``pdr_q1_r2_dispatch_queued`` passed in 332 s (330 s of process
+time, and 681 s in an earlier run of the same check), ``bmc_q2_r2_rewind`` in 35 s and
+``cover_q2_r2_rewind`` in 9 s, which sees a write-back land in the cycle of a job
+dispatch of the head at cycle 18 and of a fetch-error dispatch at 19. On the ev_csr from
+before the dispatch-cycle rule, the unbounded task fails at cycle 18 and
+``bmc_q2_r2_rewind`` at cycle 29, where ``dispatch_queued`` itself fires, both with a
+trace. ``make formal-ci`` runs the last two only, because the unbounded task takes more
+than the five minutes or so that one more task may add there.
 
 ``bmc_q2_r4_ci`` run alone (niced, beside two other proofs at a load average of about
 30, with two more lemma assertions in the harness than it has now) passed in 656 s, 186

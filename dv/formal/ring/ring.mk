@@ -25,7 +25,8 @@ RING_TASKS = $(RING_PDR_TASKS) $(RING_BMC_TASKS) $(RING_COVER_TASKS) $(RING_REWI
 
 # formal-ci runs bmc_q2_r4 to 36 cycles, the depth at which cover_q2_r4 reaches a job
 # beside a record, and every other task as make formal does except the unbounded
-# dispatch_queued, which abc pdr has not closed in the time that CI allows
+# dispatch_queued, which took 330 and 681 s of process time, against the five minutes or
+# so that one more task may add to formal-ci
 RING_CI_SKIP = pdr_q1_r2_dispatch_queued
 RING_CI_TASKS = $(filter-out $(RING_CI_SKIP),$(patsubst bmc_q2_r4,bmc_q2_r4_ci,$(RING_TASKS)))
 RING_TASK_RUNS = $(addprefix formal-ring-,$(RING_TASKS) bmc_q2_r4_ci quick_q2_r2 quick_q2_r2_reset1)
