@@ -89,7 +89,7 @@ Units
      - AXI4 reads with 64 in flight: descriptors, pointer lists, shard data with
        realignment, 4 KiB splits, zero fill, all-zero detection, discard of a
        stopped job's beats
-     - pointer table (n x 64 bits), ID context table
+     - pointer table (2^lg_n_max x 64 bits), ID context table
    * - ev_wdma
      - AXI4 writes with 32 in flight: parity and corrected rows, status arrays,
        completion records, WSTRB realignment, SLVERR propagation, drain on abort
@@ -148,6 +148,10 @@ One struct, ``ev_pkg::ev_cfg_t``, sets every size. Two builds are shipped.
      - 16
      - 16
      - 8 or 16
+   * - ``field_poly``
+     - 0x1002D
+     - 0x1002D
+     - 0x11D at m = 8, 0x1002D at m = 16
    * - ``lanes``
      - 16
      - 4
@@ -155,7 +159,7 @@ One struct, ``ev_pkg::ev_cfg_t``, sets every size. Two builds are shipped.
    * - ``lg_n_max``
      - 12
      - 8
-     - at most m - 1
+     - 2 to m - 1, and at least 5 for ev_kes
    * - ``half_symbols``
      - 131,072
      - 4,096
@@ -163,7 +167,7 @@ One struct, ``ev_pkg::ev_cfg_t``, sets every size. Two builds are shipped.
    * - ``pbuf_symbols``
      - 65,536
      - 2,048
-     - ``half_symbols`` / 2 to ``half_symbols``
+     - ``half_symbols`` / 2 to ``half_symbols``, and at least lanes x 2^lg_n_max
    * - ``kes_max_t``
      - 256
      - 256
@@ -175,15 +179,26 @@ One struct, ``ev_pkg::ev_cfg_t``, sets every size. Two builds are shipped.
    * - reads, writes in flight
      - 64, 32
      - 64, 32
-     -
+     - 2 to 2^ID width (64), one AXI ID each
+   * - ``num_queues``
+     - 8
+     - 8
+     - 8
 
 The rule on ``half_symbols`` keeps every tile at least one bank row wide. Below it
 two rows of a narrow tile would share a bank word, which is why the 32-lane
 regression builds use 256 Ki-symbol halves.
 
 A decode tile keeps S in the parity buffer, up to N / 2 rows at the tile's width of
-half_symbols / N columns, so the buffer holds at least half of a half. ``kes_max_t`` is
-the largest n - k that REPAIR solves and sizes ev_kes's store.
+half_symbols / N columns, so the buffer holds at least half of a half. The last bound
+on ``pbuf_symbols`` keeps an ENCODE chunk of N / 2 rows at least one bank row wide.
+``kes_max_t`` is the largest n - k that REPAIR solves and sizes ev_kes's store.
+
+``ev_pkg::cfg_legal`` checks every rule of the table except the polynomial, the lower
+bound of 5 on ``lg_n_max`` and the AXI address and ID widths. ev_twid stops elaboration when it has no basis-image table for the polynomial,
+and ev_kes when ``lg_n_max`` is below 5, because its store needs the rows of a
+32-point transform. The AXI address and ID widths are constants of ``ev_pkg``, whatever
+the struct holds.
 
 Storage and the bank map
 ------------------------
@@ -247,10 +262,15 @@ These rules hold for the decode jobs:
 * The refill of a half and the write-out of its corrected rows touch disjoint rows,
   because loads skip rows in B and the write-out reads only rows in B. ev_spad cannot
   see B, so the check sits in ``ev_top_rows_check``, which the top-level testbench binds
-  into ev_top at every configuration. In a decode job it asserts that every scratchpad write of ev_rdma lands
-  in a row outside B and every scratchpad read of ev_wdma is of a row in B, with B as
-  the bitmap holds it in that cycle, and that no write-out reads a row that the refill
-  has written since its half left the array.
+  into ev_top at every configuration. In a RECOVER or REPAIR job it asserts that every
+  scratchpad write of ev_rdma lands in a row outside B and every scratchpad read of
+  ev_wdma is of a row in B, with B as the bitmap holds it in that cycle, that no
+  write-out reads a row that the refill has written since its half left the array, and
+  that every write-out from the scratchpad has ``only_bad`` set. The refill check lets
+  through a row that ev_loc marked while the half was away from the array. A REPAIR
+  solve waits for the write-out but not for the refill, so a beat that ev_rdma walked
+  before its row was marked can still land, and the reload after the solve replaces
+  the half's contents.
 * When a REPAIR solve grows B, the root search and the locator rebuild run in ev_loc's
   own store, so neither scratchpad half is touched. The other half may hold the
   prefetched next tile or corrected rows not yet written out, and the failed tile is
@@ -299,7 +319,7 @@ target that measured each one, are in the README.
        column costs four 2,048-point transforms.
    * - 64 idle cycles to every datapath enable low, idle quiesce accepted within
        256 cycles
-     - per-unit idle flags, one counter, no drain when idle
+     - an activity flag and a six-bit counter per unit, no drain when idle
    * - 360 MHz on ASAP7
      - GF multiply and XOR over two stages, registered SRAM outputs, the bank
        crossbar in its own stage
