@@ -1839,7 +1839,8 @@ time in seconds. The ``pdr_q2_r2`` tasks are unbounded.
 
 The three rewind tasks were also added after these runs, and were run on their own
 (load average 11 to 15). ``pdr_q1_r2_dispatch_queued`` passed in 332 s (330 s of process
-time, and 681 s in an earlier run of the same check), ``bmc_q2_r2_rewind`` in 35 s and
+time, and 681 s in an earlier run of the same check, while a third run was stopped open
+after 1,706 s of process time), ``bmc_q2_r2_rewind`` in 35 s and
 ``cover_q2_r2_rewind`` in 9 s, which sees a write-back land in the cycle of a job
 dispatch of the head at cycle 18 and of a fetch-error dispatch at 19. On the ev_csr from
 before the dispatch-cycle rule, the unbounded task fails at cycle 18 and
