@@ -425,15 +425,24 @@ Weaknesses found by review
    * - A tail written back to the head
      - The host interface (Descriptor rings) defines a ``Q_TAIL`` written back to
        ``Q_HEAD``, also in the cycle that the head is dispatched, where the descriptor
-       runs and the ring ends empty. The old head written one cycle or more after its
-       dispatch still leaves the tail one behind the head, so the ring looks full and
-       old slots run. The engine cannot tell that write from one that fills the ring,
-       and the interface tells software to withdraw descriptors by clearing the enable.
+       runs and the ring ends empty, so the head never passes the tail. A tail moved
+       backward is otherwise a new tail like any other: written one cycle or more after
+       the head's dispatch, the old head leaves the tail one behind the head, which is
+       how software fills a ring, and the engine runs the slots that the ring then
+       holds. This is the interface's rule, not a fault, and the interface tells
+       software to withdraw descriptors by clearing the enable instead. The row stays
+       here because the rule is easy to misuse.
        ``csr-test-tail_rewind`` checks the write with the head buffered (mutant row
-       83), and ``csr-test-tail_race`` places it from four cycles before to four after
-       the dispatch (mutant row 84). No top-level test writes the tail back, and the
-       ring proofs only move the tail forward, so only the unit tests reach the case
-       that ``head_not_passed_a`` guards.
+       83), ``csr-test-tail_race`` places it from four cycles before to four after
+       the dispatch (mutant row 84), and ``tb-test-tail_rewind`` sweeps it across the
+       dispatch from the host ports. The ring proof of it (``dispatch_queued``, no
+       dispatch without a descriptor submitted and not withdrawn) is unbounded for one
+       active queue only (``pdr_q1_r2_dispatch_queued`` in ``make formal``, which
+       closed in two of three runs, 332 and 698 s, and did not close in 1,706 s in the
+       third) and bounded at 32 cycles for two queues (``bmc_q2_r2_rewind`` in
+       ``make formal-ci``). With write-backs on, the other ring properties are not
+       checked, and a write-back that lands a cycle or more after the dispatch is
+       assumed away there, since the interface lets it make the ring look full.
    * - Refill and write-out rows
      - ``ev_top_rows_check`` lets a refill write a row of B through when ev_loc marked
        the row while that half was away from the array, so a refill fault that writes
