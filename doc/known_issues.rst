@@ -73,9 +73,9 @@ Features not built
        unregistered. On this change ``test-seq`` (17 runs), ``kes-unit`` (seven
        tests) and ``tb-test-recover``, ``-repair``, ``-verify``, ``-verify_bound``,
        ``-delta`` and ``-repair_stop``
-       pass. The m = 8 sweeps of the buffer port
+       pass, and on ``c89bc15`` so do the m = 8 sweeps of the buffer port
        (``sweep-m8-l4-g7-recover_sweep``, ``-repair_sweep``, ``-verify_random``) and
-       ``make formal-route`` have not run on it. ``make synth-part-kes`` on the same
+       ``make formal-route``, prove and cover. ``make synth-part-kes`` on the same
        tree gives +718.5 ps (+781.9 before), worst from ``buf_req_i`` to the bank
        request registers of the store. The margins
        left in ``rdma`` (+100 ps) and ``wdma`` (+75 ps) are on wires that pass through
@@ -102,7 +102,11 @@ Features not built
        +1,330 ps and +829 ps, and the other units on ``c34f7f3`` to ``c89bc15``, whose
        RTL differs only in ev_csr, with +1,029 ps (ev_loc) or more (see the
        implementation notes, Results after synthesis).
-       No figure after synthesis includes the clock tree or routed wires.
+       No figure after synthesis includes the clock tree or routed wires. ``make
+       synth`` has not run on the current RTL, which has the registers at the layout
+       cuts and the ev_csr tail fix. It takes about an hour and a half alone on this
+       machine, and the machine's time went to the layout parts, which cannot share it
+       with the full synthesis.
    * - Gate-level checks
      - Every gate-level check has run on the layout build's netlist only, from
        ``make synth-layout``. Both top-level tests pass on it with one seed each, and
@@ -352,7 +356,9 @@ Weaknesses found by review
        passed, one seed each (see the verification plan, Configuration sweep). That
        tree is before the registers added to ev_spad's DMA readys and ev_seq's buffer
        port, and on the tree with them only the three points of ``sweep-ci`` and the
-       five job runs at ``m8-l4-g7`` have run.
+       five job runs at ``m8-l4-g7`` have run. ``make sweep`` was not run on the
+       current tree, because its 36 engine builds would have shared the machine with
+       the layout parts.
    * - Sweep time limits
      - The sweep runs keep the wall-clock limits of the top-level tests (900 s, and
        3,600 s for ``verify_random``). At lg N = 12 on a loaded machine the margin is
