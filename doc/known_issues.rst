@@ -112,7 +112,9 @@ Features not built
        ``make synth-layout``. Both top-level tests pass on it with one seed each, and
        the reset check passes. The full-size netlist of ``make synth`` has not been
        simulated. Its reset check was not started because the machine was too loaded
-       for it, and the Verilator tests were not tried on it. The reset check holds
+       for it, and the Verilator tests were not tried on it. There is no full-size
+       netlist of the current RTL, since ``make synth`` has not run on it (see
+       Synthesis of the full default build). The reset check holds
        every input idle, so it says nothing of a control that turns unknown once
        traffic starts. It also misses a flop without reset that loads a known value
        during reset (the flop of ``qacceptn_o`` is one). Icarus uses the platform's
