@@ -1543,21 +1543,58 @@ synthesized before keep their netlist, so the flow starts at the floorplan.
      - 0
      - PASS
    * - ``xform``
-     - 22,798
+     - 25,233
      - 0
-     - 31.3 %
-     - -4,250
-     - -4,916
-     - -3,196
-     - -3,935
+     - 34.2 %
+     - 61
+     - 42
+     - 103
+     - 19
      - 0
      - 0
-     - FAIL
+     - PASS
+   * - ``xform_transpose``
+     - 11,126
+     - 16
+     - 30.2 %
+     - 255
+     - 72
+     - 741
+     - 48
+     - 0
+     - 0
+     - PASS
+   * - ``kes_lambda``
+     - 22,626
+     - 0
+     - 39.3 %
+     - 848
+     - 76
+     - 1,048
+     - 22
+     - 0
+     - 0
+     - PASS
+   * - ``wdma_issue``
+     - 27,668
+     - 0
+     - 44.7 %
+     - 207
+     - 59
+     - 720
+     - 32
+     - 0
+     - 0
+     - PASS
 
 Slack is in ps. ``twid`` ran on ``b0e5b16``, ``fix``, ``loc_forney``, ``loc_deriv`` and
 ``loc_scale_table`` on ``888b4e9``, whose ev_fix and ev_loc are the RTL of the current
 tree, and ``rdma_align`` and ``rdma_ret`` on ``6856268``, whose ev_rdma_align and
-ev_rdma_ret logic is unchanged since. The die of ``twid`` is 43 um square, and the detailed router needed seven
+ev_rdma_ret logic is unchanged since. These seven ran before the hold budget at the
+cuts (see Budgets at a cut), with a minimum output delay of 0 on every port, so their
+hold figures do not yet include the sender's share. ``xform``, ``xform_transpose``,
+``kes_lambda`` and ``wdma_issue`` ran with it, on ``6fc36e9`` to ``be2c269``, whose RTL
+of these units is that of the current tree. The die of ``twid`` is 43 um square, and the detailed router needed seven
 iterations to go from 2,109 violations to none, 45 minutes of the 68. Its worst setup path runs from the request input ``twid_req_i``, which
 now arrives at 55 % of the cycle (50 % on ``6c7f056``, where the part had +1,614 ps),
 into ``point_q``. Register to register it has +1,786 ps.
@@ -1590,6 +1627,22 @@ at an input port, and register to register the part has +1,042 ps.
 ``make pnr-part-rdma_ret`` ran beside it and passed in 143 minutes, its router going from
 2,614 violations to 216, 94 and none. It has +401 ps of WC setup, +1,495 ps register to
 register.
+
+With the hold budget at the cuts and the macro grid, on a machine otherwise idle at
+first and later loaded 8 to 15 by other builds, two parts ran at a time with
+``SYN_THREADS=4``. ``make pnr-part-xform_transpose`` passed in 21 minutes. This was
+the third layout of the transposer, and the first with its macros in a grid of two
+rows of eight on a 120 um core (see Floorplan of a part). Its router went from 3,157
+violations after the first iteration to 583, 332, 13 and none in 15 minutes, with a
+peak of 7.4 GB, where the packed macros at 20 % had left 2,129 in the first iteration
+after 86 minutes. ``make pnr-part-xform`` passed, its detailed routing taking 59
+minutes and 9.7 GB (7,848 violations after the first iteration, then 1,380, 994, 39,
+1 and none). Its worst setup path at the slow corner has +61 ps and
+starts at a port. The clock now reaches every flop of the part through its own tree,
+since the partition no longer passes a clock to the transposer. ``make
+pnr-part-kes_lambda`` passed in 36 minutes and ``make pnr-part-wdma_issue`` in 49.
+Every cut output of these parts meets the minimum output delay of -139 ps at the fast
+corner.
 
 Earlier runs, on older RTL and under the 50 % cut budget: ``make pnr-part-twid`` passed
 every check on ``6c7f056`` (4,932 cells, 39 % utilization, +1,614 ps WC setup, +50 ps BC
