@@ -1586,6 +1586,17 @@ synthesized before keep their netlist, so the flow starts at the floorplan.
      - 0
      - 0
      - PASS
+   * - ``wdma_addr``
+     - 25,134
+     - 0
+     - 44.5 %
+     - 488
+     - 56
+     - 872
+     - 22
+     - 0
+     - 0
+     - PASS
 
 Slack is in ps. ``twid`` ran on ``b0e5b16``, ``fix``, ``loc_forney``, ``loc_deriv`` and
 ``loc_scale_table`` on ``888b4e9``, whose ev_fix and ev_loc are the RTL of the current
@@ -1593,7 +1604,7 @@ tree, and ``rdma_align`` and ``rdma_ret`` on ``6856268``, whose ev_rdma_align an
 ev_rdma_ret logic is unchanged since. These seven ran before the hold budget at the
 cuts (see Budgets at a cut), with a minimum output delay of 0 on every port, so their
 hold figures do not yet include the sender's share. ``xform``, ``xform_transpose``,
-``kes_lambda`` and ``wdma_issue`` ran with it, on ``6fc36e9`` to ``be2c269``, whose RTL
+``kes_lambda``, ``wdma_issue`` and ``wdma_addr`` ran with it, on ``6fc36e9`` to ``be2c269``, whose RTL
 of these units is that of the current tree. The die of ``twid`` is 43 um square, and the detailed router needed seven
 iterations to go from 2,109 violations to none, 45 minutes of the 68. Its worst setup path runs from the request input ``twid_req_i``, which
 now arrives at 55 % of the cycle (50 % on ``6c7f056``, where the part had +1,614 ps),
@@ -1640,7 +1651,8 @@ minutes and 9.7 GB (7,848 violations after the first iteration, then 1,380, 994,
 1 and none). Its worst setup path at the slow corner has +61 ps and
 starts at a port. The clock now reaches every flop of the part through its own tree,
 since the partition no longer passes a clock to the transposer. ``make
-pnr-part-kes_lambda`` passed in 36 minutes and ``make pnr-part-wdma_issue`` in 49.
+pnr-part-kes_lambda`` passed in 36 minutes, ``make pnr-part-wdma_issue`` in 49 and
+``make pnr-part-wdma_addr`` in 58.
 Every cut output of these parts meets the minimum output delay of -139 ps at the fast
 corner.
 
