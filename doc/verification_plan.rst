@@ -1380,8 +1380,8 @@ time than plain ones, but no test runs twice. ``tb-test-recover_perf`` has an
 uninstrumented build of its own, with one thread (see the implementation notes,
 Continuous integration time).
 
-The figures below come from the 286 unit and top-level runs of one ``.ci/run`` on a
-clean clone of ``7bc2e4f`` with an empty HOME, read by ``dv/cov/cov_report.py`` as
+The figures below come from the 295 unit and top-level runs of one ``.ci/run`` on a
+clean clone of ``7dee9cc`` with an empty HOME, read by ``dv/cov/cov_report.py`` as
 ``make coverage`` reads them, and ``make coverage`` passed in that run. Every unit meets
 90 % of its lines and branches, and every cover point but ``invalid_lg_n_c`` is hit. The exclusions are the default arms of
 three fully decoded state machines and the constant functions that build a localparam table or size (ev_twid, ev_gf_mul,
@@ -1409,8 +1409,8 @@ ev_loc and ev_pkg), whose points never run.
      - 73
      - 73
      - 100.0
-     - 166
-     - 166
+     - 168
+     - 168
      - 100.0
    * - ev_fix
      - 31
@@ -1500,8 +1500,8 @@ ev_loc and ev_pkg), whose points never run.
      - 1,322
      - 1,286
      - 97.3
-     - 1,980
-     - 1,934
+     - 1,982
+     - 1,936
      - 97.7
 
 The stop-state tests reach ev_seq's stop branches, and ev_seq's lines have left the

@@ -46,7 +46,7 @@ The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 | Idle clock gating and quiesce | enables low 64 cycles after idle, quiesce accepted within 256 cycles | every enable low 64 cycles after the last unit activity, which is the last write response; idle quiesce accepted after 11 cycles | `make tb-test-power_idle_gating`, `make tb-test-power_quiesce` |
 | Small-job throughput: ENCODE (16, 8), 64-byte shards, rung back to back | reported, no target | 4.30 jobs per 1,000 cycles on one queue and 4.31 on eight queues with near memory (2 to 12 cycles); 0.59 and 0.59 with memory latency 300 to 400 cycles | `make tb-test-host_small_jobs` |
 | Parity write-out of ENCODE (1024, 960), 4 KiB shards | reported, no target | one 32-beat burst per tile row (mean 32.00 beats); 0.356 write beats per cycle during write-out | `make tb-test-host_write_bursts` |
-| Line and branch coverage of the unit and top-level tests | 90 % per unit and for the whole block, every cover point hit | whole block 97.3 % of lines and 97.7 % of branches, every unit at 93.4 % or more; 62 of 63 cover points hit (`invalid_lg_n_c` cannot be reached in the default build); from the 286 runs of one `.ci/run` | `make coverage` |
+| Line and branch coverage of the unit and top-level tests | 90 % per unit and for the whole block, every cover point hit | whole block 97.3 % of lines and 97.7 % of branches, every unit at 93.4 % or more; 62 of 63 cover points hit (`invalid_lg_n_c` cannot be reached in the default build); from the 295 runs of one `.ci/run` on `7dee9cc` | `make coverage` |
 | Clock, full-size design after synthesis, ASAP7 | 360 MHz | met on `d93955c`, before the registers added at the layout cuts: 827,244 cells, 80,163 flops, 1,664 macros, 410,833 um2; +767.8 ps worst setup slack at the slow corner (+1,029.9 ps register to register), +1.4 ps worst hold slack at the fast corner after the pre-placement hold repair, ideal clock and no wire model, no slew or capacitance violation | `make synth` |
 | Layout through the OpenROAD flow | every part routed, no DRC, no negative slack at both corners | seven of 23 parts routed and passing, each with no DRC error and no unrouted net: twid (4,932 cells, +921 ps setup, +50 ps hold, worst over both corners), fix (11,805 cells, +722 ps, +35 ps), loc_forney (12,594 cells, +604 ps, +31 ps), loc_deriv (10,767 cells, +543 ps, +29 ps), loc_scale_table (13,150 cells, +440 ps, +51 ps), rdma_align (16,019 cells, +239 ps, +36 ps) and rdma_ret (21,403 cells, +401 ps, +38 ps); xform routed with no DRC error but fails timing by 4,250 ps because clock tree synthesis skipped its clock (the partition is fixed, the part not run again); the other 15 parts not routed; every path that passed through a part with logic and no flop (in nine parts, seq and spad among them) now has a flop at the cut, and those parts meet setup after synthesis, but have not been placed since (see the known-issues list) | `make pnr`, `make pnr-part-twid`, `make pnr-part-fix`, `make pnr-part-loc_forney`, `make pnr-part-loc_deriv`, `make pnr-part-loc_scale_table`, `make pnr-part-rdma_align`, `make pnr-part-rdma_ret`, `make pnr-part-xform`, `make pnr-report` |
 | Gate-level checks of the synthesized netlist | one ENCODE and one RECOVER top-level test pass; every control output known in the first cycle after reset, starting from X | layout build's netlist only (`make synth-layout`, 383,540 cells): both tests pass (23,255 and 34,772 cycles, one seed each), every control output is known in each of the 32 cycles after reset, and the check fails on a copy with the reset of the `aw_valid` flop removed. The full-size netlist of `make synth` (811,544 cells) has not been simulated: its Verilator build was not tried (the layout build's took 22 minutes at under half the size), and its reset check was not started because the machine was too loaded | `make gate GATE_BUILD=layout` (`gate-test-half_rate`, `gate-test-recover_random`, `gate-reset`, `gate-reset-selftest`) |
@@ -81,11 +81,10 @@ block. The register header for software is `sw/ev_regs.h`. The specification is 
 
 `.ci/run` installs what the tests need (galois from PyPI, z3 and ccache when missing) and runs
 `make ci`, which is `make lint`, `make test`, `make elab`, `make formal-ci`, `make coverage` and
-`make mutants` in one make. On a clean clone of `6856268` with an empty HOME, a cold compiler cache and no other build
-running it passed in 2,899 s (48.3 minutes) on eight cores, against the aim of half an
-hour: `make formal-ci` took 779 s of it, and 67 of the 68 mutant rows were killed, the
-other one waived (see the known-issues list, CI time). On `7bc2e4f`, whose RTL and tests are the current ones,
-with one layout part running beside it, it passed in 3,108 s (51.8 minutes), 74 of its
-75 mutant rows killed and the other one waived.
+`make mutants` in one make. On a clean clone of `7dee9cc`, whose RTL and tests are the
+current ones, with an empty HOME and a cold compiler cache, it passed in 2,014 s
+(33.6 minutes) on eight cores with one layout part running beside it, against the aim
+of half an hour: `make formal-ci` took 508 s of it, and 75 of the 76 mutant rows were
+killed, the other one waived (see the known-issues list, CI time).
 It expects Verilator 5.052, Yosys with read_slang, SymbiYosys, slang and Verible on the
 PATH.
