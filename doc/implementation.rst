@@ -1902,8 +1902,8 @@ next CI log therefore shows where the time went.
 What has not been run
 ---------------------
 
-* Of the 23 layout parts seven have been routed (see Routed parts), and ``make pnr`` has
-  not been run as a whole.
+* Of the 22 layout parts twelve have been routed (see Routed parts), seven of them
+  before the hold budget at the cuts, and ``make pnr`` has not been run as a whole.
 * The parts are not assembled into one layout, and the budgets between them are the
   SDC's port budgets, not figures from a placed neighbour.
 * ``spad``, ``loc_store``, ``loc_forney_table`` and the top part have no size after

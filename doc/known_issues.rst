@@ -15,42 +15,28 @@ Features not built
    * - Item
      - Reason and effect
    * - Layout (``make pnr``)
-     - Seven of the 23 parts are routed and pass every check (see the implementation
-       notes, Routed parts): ``make pnr-part-twid`` on ``b0e5b16`` (4,932 cells,
-       +921 ps WC setup, +50 ps BC hold), and ``make pnr-part-fix`` (11,805 cells,
-       +722 ps WC setup, +35 ps WC hold), ``make pnr-part-loc_forney`` (12,594
-       cells, +604 ps WC setup, +31 ps BC hold), ``make pnr-part-loc_deriv`` (10,767
-       cells, +543 ps WC setup, +29 ps BC hold) and ``make pnr-part-loc_scale_table``
-       (13,150 cells, +440 ps WC setup, +51 ps BC hold) on ``888b4e9``, and
-       ``make pnr-part-rdma_align`` (16,019 cells, +239 ps WC setup, +36 ps BC hold) and
-       ``make pnr-part-rdma_ret`` (21,403 cells, +401 ps WC setup, +38 ps BC hold) on
-       ``6856268``, each with no DRC violation and no unrouted net. Each part takes two hours or more on the loaded
-       machine, two at a time. ``xform_transpose`` stopped in macro placement (MPL-0065,
-       its cells did not fit a 118 um core at 30 %). At 20 % from the flow
-       configuration it got through placement and clock tree synthesis, but its detailed
-       router held 11.5 GB and still had 2,129 violations at 90 % of its first
-       iteration after 86 minutes, and it was stopped to keep the machine from running
-       out of memory. These were its two attempts, and its best figure is that placed
-       and clock-tree-synthesized state with 2,129 router violations. The larger die at
-       20 % is the likely cause, so a fixed core size near the 30 % one with more room
-       between the macros is the setting to try when it is laid out again.
-       ``xform`` ran beside it on ``062986b`` and was routed with no DRC violation, but
-       failed timing by 4,250 ps (setup) and 4,916 ps (hold) at the slow corner,
-       because clock tree synthesis skipped a clock net that the part passed on to the
-       transposer through a port buffer. The partition no longer passes a clock to a
-       nested part, and ``xform`` has not run again (see the implementation notes,
-       Routed parts). The other 14 parts have not been started. Those include
-       the parts whose paths through the part were registered after ``888b4e9``, and
-       the parts with macros apart from ``xform_transpose``. ``make pnr`` has not run as a whole and the parts are not assembled. The eight
-       parts that failed on ``b0e5b16`` on paths through the part, ``seq`` among
-       them, now meet setup after synthesis (see Paths through a part). Every part synthesized on ``b0e5b16`` is
-       at or below about 40,000 cells, ``wdma`` at 40,185 with its issue stage cut out
-       as ``wdma_issue``. ``spad``, ``loc_store`` and the top part were not synthesized
-       on this RTL. The hold side of a cut is now budgeted (a cut output has a minimum
-       output delay of -5 %, matching the 5 % that every input assumes), but the
-       seven parts routed before that change were checked only against an output
-       minimum delay of 0, and they have not been run again. The top part's 21,468 ports give it
-       a die of about 715 um.
+     - Twelve of the 22 parts are routed and pass every check (see the implementation
+       notes, Routed parts), each with no DRC violation and no unrouted net. Five ran
+       with the hold budget at the cuts: ``make pnr-part-xform`` (25,233 cells,
+       +61 ps WC setup, +19 ps BC hold), ``-xform_transpose`` (11,126 cells, +255 ps,
+       +48 ps), ``-kes_lambda`` (22,626 cells, +848 ps, +22 ps), ``-wdma_issue``
+       (27,668 cells, +207 ps, +32 ps) and ``-wdma_addr`` (25,134 cells, +488 ps,
+       +22 ps). Seven ran before it, with a minimum output delay of 0 at every cut
+       output, and have not been run again, so their hold figures do not include the
+       sender's share of a cut: ``twid`` on ``b0e5b16`` (+921 ps, +50 ps), ``fix``,
+       ``loc_forney``, ``loc_deriv`` and ``loc_scale_table`` on ``888b4e9``, and
+       ``rdma_align`` and ``rdma_ret`` on ``6856268``. The transposer passed at its
+       third layout, with its macros in a grid on a fixed core (see the implementation
+       notes, Floorplan of a part). Not routed: ``kes`` (its first layout, with the
+       macro grid, was stopped in detailed routing to free the machine's memory),
+       ``loc_forney_table``, ``loc_store``, ``spad``, ``seq``, ``wdma``, ``loc``,
+       ``rdma``, ``csr`` and the top part. ``seq``, ``spad`` and ``loc_store`` have
+       not been laid out with the macro grid, which was made for the failure that
+       stopped ``seq`` in clock tree synthesis. A part takes 20 to 60 minutes on
+       this machine when two run at a time, and the detailed router of a part with
+       macros held 7 to 11.5 GB. ``make pnr`` has not run as a whole and the parts
+       are not assembled, so the skew between the parts' clock trees is not
+       budgeted. The top part's 21,468 ports give it a die of about 715 um.
    * - Paths through a part
      - A path that enters a unit's part at one cut port and leaves it at another
        through logic, without a flop, has no share of the cycle under the cut budgets
@@ -58,8 +44,9 @@ Features not built
        them in eight parts. Those of ``csr``, ``kes``, ``rdma``, ``rdma_ret``,
        ``rdma_align``, ``wdma``, ``wdma_issue`` and ``seq`` now have a flop at the
        cut, and each of these parts has positive worst setup slack after synthesis
-       (see the implementation notes, Part sizes). These parts have not been placed or
-       routed since. In ``spad``, whose DMA valids reached
+       (see the implementation notes, Part sizes). Of these, ``wdma_issue`` is routed
+       and passes with the hold budget; the others have not been placed or routed
+       since. In ``spad``, whose DMA valids reached
        both readys through the beat sequencer, the readys now come from the beat
        registers alone when a beat takes more than one step (four in the layout build),
        and the part has +445 ps after synthesis (``make synth-part-spad`` on
