@@ -36,7 +36,7 @@ Features not built
        this machine when two run at a time, and the detailed router of a part with
        macros held 7 to 11.5 GB. ``make pnr`` has not run as a whole and the parts
        are not assembled, so the skew between the parts' clock trees is not
-       budgeted. The top part's 21,468 ports give it a die of about 715 um.
+       budgeted. The top part's 21,437 ports give it a die of about 715 um.
    * - Paths through a part
      - A path that enters a unit's part at one cut port and leaves it at another
        through logic, without a flop, has no share of the cycle under the cut budgets
