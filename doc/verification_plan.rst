@@ -359,7 +359,7 @@ Design review findings are named by their failing case. Shapes are written (n, k
        without the slot being read again. The write meets the dispatch: the descriptor
        runs, head and tail read the next slot and nothing is buffered. The write lands
        later: the head is one past the tail, the descriptor runs once and nothing after
-              it runs. Along each sweep the outcomes must come in that order, and the fetch and
+       it runs. Along each sweep the outcomes must come in that order, and the fetch and
        job sweeps must show all three. The runs that end in the middle outcome must
        share one cycle of release against the rewind, and no other run may have it.
        For the job sweep that cycle is taken from the record of the job on the other
