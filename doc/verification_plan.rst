@@ -404,6 +404,47 @@ Design review findings are named by their failing case. Shapes are written (n, k
        run takes about 40 s of wall time on the shared machine.
      -
 
+Edge tests
+~~~~~~~~~~
+
+These tests aim at the outcomes a storage engine must never have: a corrupted or
+non-codeword write, a lost or repeated job, a hang, and a write after an acknowledged
+abort. Each aims at a case that the other tests reach only by chance, and each fails
+when it misses the cases it aims at, not only when a check fires. The stop sweeps
+abort copies of one decode template so that the stop pulse falls on every cycle of a
+window, and every copy gets the stop-state checks (record before ``ABORT_DONE``, no
+write after it, written lines the model's or the old ones, the next job right).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and checks
+   * - ``repair_stop_solve_end``, ``verify_stop_solve_end``
+     - The stop pulse swept over 19 cycles around the end of the first solve of a
+       REPAIR and of a VERIFY. The pulse cannot fall 1 or 2 cycles before the done,
+       and at least 17 positions must be hit. Every copy must end ABORTED with
+       nothing written.
+   * - ``recover_stop_last_chunk``
+     - The stop pulse swept over 17 cycles around the first chunk of the last tile of
+       a RECOVER, where the runner enters ``CmpFwdLook`` from ``CmpIdle``. At least 16
+       positions must be hit.
+   * - ``fetch_error_abort``
+     - 27 rounds of a fetch error on a queue that is aborted around the dispatch of the
+       error, with a good descriptor behind it. Either the error is dispatched first
+       (its record lands before ``ABORT_DONE`` and the queue halts) or the entry is
+       dropped and the slot runs once after the queue is enabled again. Both outcomes
+       must occur, and the descriptor behind must run exactly once.
+   * - ``repair_far_beyond``
+     - 40 REPAIR stripes with errors beyond the bound: 36 of 16 to 64 shards, some
+       with erasures and some with a solve limit of 1, and 4 of four tiles whose third
+       tile goes past the bound. The scoreboard's checks apply to every job (the
+       model's status, every written byte, the codeword check of written stripes).
+   * - ``repair_located_rows``
+     - REPAIR on stripes of three tiles whose later tiles add located rows, with the
+       data, status and codeword checks of every written shard.
+
 Power, quiesce and throughput tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
