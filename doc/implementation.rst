@@ -1597,6 +1597,28 @@ synthesized before keep their netlist, so the flow starts at the floorplan.
      - 0
      - 0
      - PASS
+   * - ``kes``
+     - 26,065
+     - 16
+     - 32.4 %
+     - 293
+     - 70
+     - 738
+     - 13
+     - 0
+     - 0
+     - PASS
+   * - ``loc_forney_table``
+     - 23,144
+     - 0
+     - 41.2 %
+     - 439
+     - 67
+     - 881
+     - 36
+     - 0
+     - 0
+     - PASS
 
 Slack is in ps. ``twid`` ran on ``b0e5b16``, ``fix``, ``loc_forney``, ``loc_deriv`` and
 ``loc_scale_table`` on ``888b4e9``, whose ev_fix and ev_loc are the RTL of the current
@@ -1604,7 +1626,7 @@ tree, and ``rdma_align`` and ``rdma_ret`` on ``6856268``, whose ev_rdma_align an
 ev_rdma_ret logic is unchanged since. These seven ran before the hold budget at the
 cuts (see Budgets at a cut), with a minimum output delay of 0 on every port, so their
 hold figures do not yet include the sender's share. ``xform``, ``xform_transpose``,
-``kes_lambda``, ``wdma_issue`` and ``wdma_addr`` ran with it, on ``6fc36e9`` to ``be2c269``, whose RTL
+``kes_lambda``, ``wdma_issue``, ``wdma_addr``, ``kes`` and ``loc_forney_table`` ran with it, on ``6fc36e9`` to ``be2c269``, whose RTL
 of these units is that of the current tree. The die of ``twid`` is 43 um square, and the detailed router needed seven
 iterations to go from 2,109 violations to none, 45 minutes of the 68. Its worst setup path runs from the request input ``twid_req_i``, which
 now arrives at 55 % of the cycle (50 % on ``6c7f056``, where the part had +1,614 ps),
@@ -1652,7 +1674,13 @@ minutes and 9.7 GB (7,848 violations after the first iteration, then 1,380, 994,
 starts at a port. The clock now reaches every flop of the part through its own tree,
 since the partition no longer passes a clock to the transposer. ``make
 pnr-part-kes_lambda`` passed in 36 minutes, ``make pnr-part-wdma_issue`` in 49 and
-``make pnr-part-wdma_addr`` in 58.
+``make pnr-part-wdma_addr`` in 58. ``make pnr-part-kes``, the first part after the
+transposer with its macros in a grid (16 macros on a 140 um core), passed: its first
+layout was stopped in detailed routing to free memory for other builds, and the
+second, which started again at detailed routing, took 37 minutes, 34 of them and
+12.3 GB in the detailed router (6,972 violations after the first iteration, then
+1,259, 1,002, 24, 1, 1 and none).
+``make pnr-part-loc_forney_table`` passed in 54 minutes.
 Every cut output of these parts meets the minimum output delay of -139 ps at the fast
 corner.
 
@@ -1902,7 +1930,7 @@ next CI log therefore shows where the time went.
 What has not been run
 ---------------------
 
-* Of the 22 layout parts twelve have been routed (see Routed parts), seven of them
+* Of the 22 layout parts 14 have been routed (see Routed parts), seven of them
   before the hold budget at the cuts, and ``make pnr`` has not been run as a whole.
 * The parts are not assembled into one layout, and the budgets between them are the
   SDC's port budgets, not figures from a placed neighbour.

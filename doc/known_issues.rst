@@ -15,26 +15,26 @@ Features not built
    * - Item
      - Reason and effect
    * - Layout (``make pnr``)
-     - Twelve of the 22 parts are routed and pass every check (see the implementation
-       notes, Routed parts), each with no DRC violation and no unrouted net. Five ran
+     - 14 of the 22 parts are routed and pass every check (see the implementation
+       notes, Routed parts), each with no DRC violation and no unrouted net. Seven ran
        with the hold budget at the cuts: ``make pnr-part-xform`` (25,233 cells,
        +61 ps WC setup, +19 ps BC hold), ``-xform_transpose`` (11,126 cells, +255 ps,
-       +48 ps), ``-kes_lambda`` (22,626 cells, +848 ps, +22 ps), ``-wdma_issue``
-       (27,668 cells, +207 ps, +32 ps) and ``-wdma_addr`` (25,134 cells, +488 ps,
-       +22 ps). Seven ran before it, with a minimum output delay of 0 at every cut
+       +48 ps), ``-kes`` (26,065 cells, +293 ps, +13 ps), ``-kes_lambda`` (22,626
+       cells, +848 ps, +22 ps), ``-wdma_issue`` (27,668 cells, +207 ps, +32 ps),
+       ``-wdma_addr`` (25,134 cells, +488 ps, +22 ps) and ``-loc_forney_table``
+       (23,144 cells, +439 ps, +36 ps). Seven ran before it, with a minimum output delay of 0 at every cut
        output, and have not been run again, so their hold figures do not include the
        sender's share of a cut: ``twid`` on ``b0e5b16`` (+921 ps, +50 ps), ``fix``,
        ``loc_forney``, ``loc_deriv`` and ``loc_scale_table`` on ``888b4e9``, and
        ``rdma_align`` and ``rdma_ret`` on ``6856268``. The transposer passed at its
        third layout, with its macros in a grid on a fixed core (see the implementation
-       notes, Floorplan of a part). Not routed: ``kes`` (its first layout, with the
-       macro grid, was stopped in detailed routing to free the machine's memory),
-       ``loc_forney_table``, ``loc_store``, ``spad``, ``seq``, ``wdma``, ``loc``,
-       ``rdma``, ``csr`` and the top part. ``seq``, ``spad`` and ``loc_store`` have
-       not been laid out with the macro grid, which was made for the failure that
-       stopped ``seq`` in clock tree synthesis. A part takes 20 to 60 minutes on
+       notes, Floorplan of a part), and ``kes`` with the same grid. Not routed:
+       ``loc_store``, ``spad``, ``seq``, ``wdma``, ``loc``, ``rdma``, ``csr`` and the
+       top part. ``seq``, ``spad`` and ``loc_store`` have not been laid out with the
+       macro grid, which was made for the failure that stopped ``seq`` in clock tree
+       synthesis. A part takes 20 to 60 minutes on
        this machine when two run at a time, and the detailed router of a part with
-       macros held 7 to 11.5 GB. ``make pnr`` has not run as a whole and the parts
+       macros held 7 to 12.3 GB. ``make pnr`` has not run as a whole and the parts
        are not assembled, so the skew between the parts' clock trees is not
        budgeted. The top part's 21,437 ports give it a die of about 715 um.
    * - Paths through a part
