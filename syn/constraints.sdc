@@ -90,39 +90,68 @@ foreach port [all_outputs] {
   }
 }
 
+# Reference of a part's cut ports. A part times every cut port against the clock at one
+# of its own flops, so the insertion delay of its clock tree counts on neither side of a
+# cut, at either corner. Timed against clk_i at the part's pin, a cut input would have
+# the whole tree to cross before the capturing flops: seq and wdma failed hold by 160 to
+# 470 ps at such flops after clock tree synthesis. The assembly must bring the
+# reference flops of all parts to the same clock arrival. Before clock tree synthesis
+# the clock is ideal and the reference is the same as clk_i at the pin.
+set cut_reference {}
+if {$is_part} {
+  set reference_pins {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      lappend reference_pins [get_full_name $pin]
+    }
+  }
+  if {[llength $reference_pins] == 0} {
+    error "constraints: no flop in $design to time its cut ports against"
+  }
+  set cut_reference [get_pins [lindex [lsort $reference_pins] 0]]
+}
+
+proc ev_delay {kind minmax value ports} {
+  global cut_reference
+  set block_ports {}
+  set cut_ports {}
+  foreach port $ports {
+    if {[ev_port_is_cut $port]} {
+      lappend cut_ports $port
+    } else {
+      lappend block_ports $port
+    }
+  }
+  if {[llength $block_ports] > 0} {
+    set_${kind}_delay -$minmax [lindex $value 0] -clock clk_i $block_ports
+  }
+  if {[llength $cut_ports] > 0} {
+    set_${kind}_delay -$minmax [lindex $value 1] -clock clk_i \
+      -reference_pin $cut_reference $cut_ports
+  }
+}
+
+# Maximum delays
 array set input_budget {}
 foreach port $data_inputs {
   lappend input_budget([ev_port_budget $port $in_max]) $port
 }
 foreach budget [array names input_budget] {
-  set_input_delay -max $budget -clock clk_i $input_budget($budget)
+  ev_delay input max [list $budget $budget] $input_budget($budget)
 }
-set_input_delay -min $in_min -clock clk_i $data_inputs
 array set output_budget {}
 foreach port $data_outputs {
   lappend output_budget([ev_port_budget $port $out_max]) $port
 }
 foreach budget [array names output_budget] {
-  set_output_delay -max $budget -clock clk_i $output_budget($budget)
+  ev_delay output max [list $budget $budget] $output_budget($budget)
 }
-# Hold at a cut. The receiving part assumes in_min outside, the same as at the block's
-# inputs, so the sending part must hold its output for that long: a cut output gets a
-# minimum output delay of -in_min, and the two sides of every cut add up.
-set block_outputs {}
-set cut_outputs {}
-foreach port $data_outputs {
-  if {[ev_port_is_cut $port]} {
-    lappend cut_outputs $port
-  } else {
-    lappend block_outputs $port
-  }
-}
-if {[llength $block_outputs] > 0} {
-  set_output_delay -min $out_min -clock clk_i $block_outputs
-}
-if {[llength $cut_outputs] > 0} {
-  set_output_delay -min [expr {-$in_min}] -clock clk_i $cut_outputs
-}
+
+# Minimum delays. At a cut, data leaves the sending part no earlier than its reference
+# clock edge and the receiving part assumes no more than that. The flow's hold margin
+# on both sides is left for the skew between the parts' reference flops.
+ev_delay input min [list $in_min 0] $data_inputs
+ev_delay output min [list $out_min 0] $data_outputs
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
