@@ -140,9 +140,9 @@ Constraints
    * - Maximum input and output delay of a port between layout parts
      - 1,528 ps (55 %) at a part's own ports and 1,250 ps (45 %) at the ports that a
        part gets for the parts nested in it, 1,389 ps (50 %) at either end of a wire
-       that passes straight through a part. Minimum input delay 139 ps (5 %) as at the
-       block's inputs, and minimum output delay -139 ps, so the sending part holds its
-       output for the time that the receiving part assumes.
+       that passes straight through a part. Minimum input and output delay 0. Every
+       delay at a cut is taken from the clock at a reference flop of the part (see
+       Budgets at a cut).
    * - Output port of a layout part that passes ``clk_i`` on to a part cut out of it
      - No delay
    * - Input drive
@@ -1039,17 +1039,25 @@ of ``xform``, which comes from the transposer. After synthesis ``loc`` meets its
 pass-through wires with +87 ps and ``xform`` its beat port with +100 ps at the slow
 corner.
 
-Hold is budgeted the same way from the other side. Every input of a part, a cut or
-not, assumes that its data changes no sooner than 139 ps (5 %) after the clock edge
-outside, as the block's inputs do. For a cut that is a promise of the sending part, so
-every cut output gets a minimum output delay of -139 ps: the hold check then asks the
-sender to keep its old data at the port for 139 ps after the edge, and the resizer adds
-delay on an output that is faster. The block's own outputs, at the top part, keep a
-minimum of 0. A wire that passes straight through a part meets both ends at once,
-because its input is assumed 139 ps late already. The budget assumes that the clock
-reaches both parts of a cut at the same time, as the ideal clock at every part's port
-does. The skew between the parts' clock trees is left to the assembly of the parts,
-which has not been done.
+Every cut port of a part is timed against the clock at one of the part's own flops,
+the first standard-cell flop by name (``-reference_pin`` in the SDC), and not against
+``clk_i`` at the part's pin. The block's own ports, at the top part, keep their budgets
+against ``clk_i``. Before clock tree synthesis the two are the same. After it, the
+reference flop sees the clock as late as the other flops of the part, give or take the
+part's skew, so the depth of the part's tree counts on neither side of a cut, at either
+corner. Timed against the pin instead, a cut input had the whole tree to cross before
+the capturing flops: ``seq``'s tree is 316 ps deep at the fast corner and 459 ps at the
+slow one, its flops behind ``kes_done_i`` failed hold by 160 ps and 281 ps, and the
+hold repair of ``seq`` and ``wdma`` stopped at its buffer limit (RSZ-0060) with
+-170 ps and -420 ps left. With the reference flop the same paths of ``seq`` start at
+-26 ps and -14 ps, the skew of its tree, before any repair.
+
+Hold at a cut has a minimum delay of 0 on both sides. The sending part's data must not
+change before its reference edge, and the receiving part assumes no more than that. The
+flow repairs hold with 20 ps to spare on each side, which leaves 40 ps for the skew
+between the reference flops of two parts. The budgets assume that the assembly brings
+the reference flops of all parts to the same clock arrival, which is the usual
+balancing of the block's top-level tree. The parts have not been assembled.
 
 A path that enters a part and leaves it again through logic, with no flop, has no share
 and fails at both corners whatever the flow does. Two kinds turned up under an earlier
