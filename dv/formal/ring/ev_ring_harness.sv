@@ -486,6 +486,10 @@ module ev_ring_harness
   logic record_error_start;
   assign record_error_start = cpl_start && !record_for_job && record_error_match;
 
+  // Ring not empty and tail write-back in flight, as the rewind mode counts them
+  queue_set_t                    count_filled;
+  queue_set_t                    rewind_inflight;
+
   // Fetch slot the queue may ask for
   logic                          fetch_queue_ok;
   logic        [ActiveWidth-1:0] fq;
@@ -506,8 +510,8 @@ module ev_ring_harness
   assign fetch_expected = (head_q[fq] + ring_index_t'(fetch_head_step)) & RingMask;
   assign fetch_buffer_busy = buf_state_q[fq] != BufEmpty && !buf_error_q[fq] &&
       !(job_start && job_queue == fetch_queue);
-  assign fetch_ring_nonempty = (fetch_expected != tail_q[fq]) ||
-      (tail_inflight_q[fq] && fetch_expected != tail_new_q[fq]);
+  assign fetch_ring_nonempty = TailRewind ? count_filled[fq] :
+      ((fetch_expected != tail_q[fq]) || (tail_inflight_q[fq] && fetch_expected != tail_new_q[fq]));
 
   // Ring bases keep their reset value of zero, so an address gives the slot
   logic fetch_address_ok;
@@ -527,10 +531,12 @@ module ev_ring_harness
 
   always_comb begin
     for (int unsigned queue = 0; queue < NumActive; queue++) begin
-      dispatch_candidate[queue] = buf_state_q[queue] == BufFresh && surely_on_q[queue];
+      dispatch_candidate[queue] = buf_state_q[queue] == BufFresh && surely_on_q[queue] &&
+          (!TailRewind || (count_filled[queue] && !rewind_inflight[queue]));
       fetch_stall[queue] = ctrl_sure_q && ctrl_on_q &&
           surely_on_q[queue] && buf_state_q[queue] == BufEmpty && !fetch_busy_q[queue] &&
-          !tail_inflight_q[queue] && tail_q[queue] != head_q[queue] &&
+          !tail_inflight_q[queue] &&
+          (TailRewind ? count_filled[queue] : tail_q[queue] != head_q[queue]) &&
           halt_grace_q[queue] == '0 && error_grace_q[queue] == '0 &&
           !(rec_valid_q && rec_fetch_error_q && 32'(rec_queue_q) == queue) && !fetch_req_valid;
       ack_stall[queue] = aborting_q[queue] && abort_effect_q[queue] &&
@@ -851,6 +857,15 @@ module ev_ring_harness
     end
   end
 
+  // queued_mid is the count that ev_csr's head and tail held in the cycle before, the
+  // cycle in which the fetch request now on the port was granted
+  always_comb begin
+    for (int unsigned queue = 0; queue < NumActive; queue++) begin
+      count_filled[queue] = queued_mid[queue] != '0;
+      rewind_inflight[queue] = tail_inflight_q[queue] && cur_rewind_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queued_q <= '0;
@@ -1091,8 +1106,8 @@ module ev_ring_harness
     end
 
     // Lemmas for the unbounded proof: the event dates above, ev_csr's head and tail
-    // against the count, and the doorbell data. They read ev_csr_queue's ports and its
-    // tail register.
+    // against the count, the doorbell data and the port timing of the dates. They read
+    // ev_csr_queue's ports and its tail register, and ev_csr_sched's states.
     queue_set_t job_dispatch_q;
     queue_set_t error_dispatch_q;
     queue_set_t error_dispatch_qq;
@@ -1146,9 +1161,39 @@ module ev_ring_harness
            u_csr.g_queue[queue].u_queue.write_data_i == reg_data_t'(tail_new_q[queue])));
     end
 
+    // The port timing that the dates rest on, against ev_csr_sched's job and record
+    // states. Only a fetch-error record carries FETCH_ERROR.
+    logic [1:0] sched_job_state;
+    logic [1:0] sched_record_state;
+    logic       sched_fetch_error;
+    logic       record_addr_q;
+    logic       lemma_sched;
+
+    assign sched_job_state = u_csr.u_sched.job_state_q;
+    assign sched_record_state = u_csr.u_sched.record_state_q;
+    assign sched_fetch_error = u_csr.u_sched.active_fetch_error_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) record_addr_q <= 1'b0;
+      else record_addr_q <= sched_record_state == 2'd1;
+    end
+
+    assign lemma_sched = !(job_fire_prev_q && sched_job_state == 2'd1) &&
+        (sched_job_state != 2'd1 || job_valid_prev_q || |job_dispatch_q) &&
+        !(cpl_fire_prev_q && sched_record_state == 2'd2) &&
+        (sched_record_state != 2'd2 || cpl_valid_prev_q || record_addr_q) &&
+        (!(sched_job_state == 2'd1 || sched_job_state == 2'd2) || !sched_fetch_error) &&
+        (sched_job_state != 2'd3 || !sched_fetch_error || sched_record_state == 2'd1) &&
+        (sched_record_state != 2'd1 || sched_fetch_error == |error_dispatch_q) &&
+        u_csr.u_sched.end_q.status != ev_pkg::CplFetchError &&
+        u_seq.end_q.status != ev_pkg::CplFetchError &&
+        (sched_record_state < 2'd2 || u_csr.u_sched.record_fetch_error_q ==
+         (u_csr.u_sched.cpl_q.record.status == ev_pkg::CplFetchError));
+
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
         dispatch_queued : assert (&(job_queued_ok & error_queued_ok));
+        lemma_rewind_sched : assert (lemma_sched);
         lemma_rewind_dates : assert (&lemma_dates);
         lemma_rewind_head : assert (&lemma_head);
         lemma_rewind_tail : assert (&lemma_tail);
@@ -1157,7 +1202,8 @@ module ev_ring_harness
         // abc pdr proves each assertion on its own, so the unbounded task proves the
         // property and its lemmas as one
         dispatch_queued_lemmas : assert (&(job_queued_ok & error_queued_ok) && &lemma_dates &&
-                                         &lemma_head && &lemma_tail && &lemma_write);
+                                         &lemma_head && &lemma_tail && &lemma_write &&
+                                         lemma_sched);
 
         cover_rewind_job : cover (|(rewind_landing & job_dispatch));
         cover_rewind_error : cover (|(landed_prev_q & landed_head_prev_q & error_dispatch));
