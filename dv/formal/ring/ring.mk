@@ -20,16 +20,19 @@ RING_PDR_TASKS = $(foreach size,$(RING_PDR_SIZES),$(addprefix pdr_$(size)_,$(RIN
 RING_BMC_TASKS = bmc_q2_r2 bmc_q3_r2 bmc_q2_r4
 RING_COVER_TASKS = cover_q2_r2 cover_q2_r4
 # The host may also write Q_TAIL back to the head in these
-RING_REWIND_TASKS = pdr_q1_r2_dispatch_queued bmc_q2_r2_rewind cover_q2_r2_rewind
+RING_REWIND_TASKS = pdr_q1_r2_dispatch_queued pdr_q2_r2_dispatch_queued bmc_q2_r2_rewind \
+	cover_q2_r2_rewind
 RING_TASKS = $(RING_PDR_TASKS) $(RING_BMC_TASKS) $(RING_COVER_TASKS) $(RING_REWIND_TASKS)
 
 # formal-ci runs bmc_q2_r4 to 36 cycles, the depth at which cover_q2_r4 reaches a job
-# beside a record, and every other task as make formal does except the unbounded
-# dispatch_queued, which took 330 and 681 s of process time, against the five minutes or
-# so that one more task may add to formal-ci
-RING_CI_SKIP = pdr_q1_r2_dispatch_queued
-RING_CI_TASKS = $(filter-out $(RING_CI_SKIP),$(patsubst bmc_q2_r4,bmc_q2_r4_ci,$(RING_TASKS)))
-RING_TASK_RUNS = $(addprefix formal-ring-,$(RING_TASKS) bmc_q2_r4_ci quick_q2_r2 quick_q2_r2_reset1)
+# beside a record, and the rewind BMC to 28 cycles. It leaves out the unbounded
+# dispatch_queued for two queues, which took 313 s of process time against the two
+# minutes or so that one more task may add to formal-ci.
+RING_CI_SKIP = pdr_q2_r2_dispatch_queued
+RING_CI_TASKS = $(filter-out $(RING_CI_SKIP),$(patsubst bmc_q2_r4,bmc_q2_r4_ci,\
+	$(patsubst bmc_q2_r2_rewind,bmc_q2_r2_rewind_ci,$(RING_TASKS))))
+RING_TASK_RUNS = $(addprefix formal-ring-,$(RING_TASKS) bmc_q2_r4_ci bmc_q2_r2_rewind_ci \
+	quick_q2_r2 quick_q2_r2_reset1)
 # CPU-time limit of each task, as in formal_task
 # Process time grows with the load: record_order took 180 s on one loaded run and 833 s
 # inside a make ci on eight cores, so the limit leaves room for that

@@ -11,10 +11,11 @@
 # abort_forward all of them. bmc_q2_r2_abort_owner and bmc_q2_r2_dispatch_entry check
 # the two properties alone to depth 46, where cover_q2_r2 reaches its last cover; they
 # are not in make formal. bmc_q2_r4_ci is bmc_q2_r4 at 36 cycles, where cover_q2_r4
-# reaches its cover, and runs in make formal-ci in its place. The three rewind tasks let
-# the host write Q_TAIL back to the head. pdr_q1_r2_dispatch_queued proves the property
-# with its lemmas in one assertion, for one active queue. bmc_q2_r2_rewind checks it alone
-# to 32 cycles, past cycle 29, where a head that passes the tail first shows.
+# reaches its cover, and runs in make formal-ci in its place. The rewind tasks let the
+# host write Q_TAIL back to the head. pdr_q1_r2_dispatch_queued and
+# pdr_q2_r2_dispatch_queued prove the property with its lemmas in one assertion, for one
+# and two active queues. bmc_q2_r2_rewind checks every property without the lemmas to 32
+# cycles, and bmc_q2_r2_rewind_ci to 28 in make formal-ci.
 [tasks]
 pdr_q2_r2_record_order q2 r2 pdr record_order
 pdr_q2_r2_record_single q2 r2 pdr record_single
@@ -85,7 +86,9 @@ bmc_q2_r2_dispatch_entry q2 r2 bmc dispatch_entry
 cover_q2_r2 q2 r2 cover
 cover_q2_r4 q2 r4 cover ovl
 pdr_q1_r2_dispatch_queued q1 r2 pdr rewind dispatch_queued
+pdr_q2_r2_dispatch_queued q2 r2 pdr rewind dispatch_queued
 bmc_q2_r2_rewind q2 r2 bmc rewind rewind_bmc
+bmc_q2_r2_rewind_ci q2 r2 bmc rewind rewind_bmc
 cover_q2_r2_rewind q2 r2 cover rewind rewind_cover
 quick_q2_r2 q2 r2 bmc
 quick_q2_r2_reset1 q2 r2 bmc reset1
@@ -105,6 +108,7 @@ cover_q2_r2: depth 46
 cover_q2_r4: depth 36
 cover_q2_r2_rewind: depth 30
 bmc_q2_r2_rewind: depth 32
+bmc_q2_r2_rewind_ci: depth 28
 quick_q2_r2: depth 20
 quick_q2_r2_reset1: depth 22
 
@@ -149,7 +153,7 @@ fetch_stable: chformal -assert -remove t:$check c:fetch_stable %d
 job_stable: chformal -assert -remove t:$check c:job_stable %d
 cpl_stable: chformal -assert -remove t:$check c:cpl_stable %d
 dispatch_queued: chformal -assert -remove t:$check c:*dispatch_queued_lemmas %d
-rewind_bmc: chformal -assert -remove t:$check c:*dispatch_queued %d
+rewind_bmc: chformal -assert -remove t:$check c:*lemma_* c:*dispatch_queued_lemmas %u %i
 
 [files]
 rtl/pkg/ev_pkg.sv rtl/pkg/ev_pkg.sv
