@@ -263,10 +263,12 @@ Weaknesses found by review
        ``test-seq-stop`` sweeps with behavioural neighbours. The top-level stop tests
        do not aim at the cycle of a solve's done.
    * - Formal proofs in CI
-     - Every task of ``make formal`` runs in ``make formal-ci``, and only ``bmc_q2_r4``
-       is bounded shorter there (36 cycles, the depth of ``cover_q2_r4``, instead of
-       40). The ring tasks ``abort_owner``, ``dispatch_entry``, ``record_owner``,
-       ``dispatch_enabled``, ``fetch_enabled`` and ``abort_forward`` are unbounded only
+     - Every task of ``make formal`` runs in ``make formal-ci`` except
+       ``pdr_q2_r2_dispatch_queued`` (313 s of process time and more), and only
+       ``bmc_q2_r4`` and ``bmc_q2_r2_rewind`` are bounded shorter there (36 cycles, the
+       depth of ``cover_q2_r4``, instead of 40, and 28 instead of 32). The ring tasks
+       ``abort_owner``, ``dispatch_entry``, ``record_owner``, ``dispatch_enabled``,
+       ``fetch_enabled`` and ``abort_forward`` are unbounded only
        together with lemma assertions on ev_csr's internal state, which are proved in
        the same task. ``dispatch_order``, ``fetch_slot``, ``dispatch_due``, ``fetch_due``
        and ``ack_due`` are bounded only (32 cycles in ``bmc_q2_r2``, 24 in
@@ -428,12 +430,13 @@ Weaknesses found by review
        the dispatch (mutant row 84), and ``tb-test-tail_rewind`` sweeps it across the
        dispatch from the host ports. The ring proof of it (``dispatch_queued``, no
        dispatch without a descriptor submitted and not withdrawn) is unbounded for one
-       active queue only (``pdr_q1_r2_dispatch_queued`` in ``make formal``, which
-       closed in two of three runs, 332 and 698 s, and did not close in 1,706 s in the
-       third) and bounded at 32 cycles for two queues (``bmc_q2_r2_rewind`` in
-       ``make formal-ci``). With write-backs on, the other ring properties are not
-       checked, and a write-back that lands a cycle or more after the dispatch is
-       assumed away there, since the interface lets it make the ring look full.
+       and two active queues (``pdr_q1_r2_dispatch_queued`` in ``make formal-ci``,
+       ``pdr_q2_r2_dispatch_queued`` in ``make formal`` only), with lemmas on
+       ev_csr_queue and ev_csr_sched in the same assertion. With write-backs on, the
+       other ring properties are bounded only, at 32 cycles for two queues
+       (``bmc_q2_r2_rewind``, 28 in ``make formal-ci``), and never simulated. A
+       write-back that lands a cycle or more after the dispatch is assumed away there,
+       since the interface lets it make the ring look full.
    * - Refill and write-out rows
      - ``ev_top_rows_check`` lets a refill write a row of B through when ev_loc marked
        the row while that half was away from the array, so a refill fault that writes

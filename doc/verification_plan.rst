@@ -1604,8 +1604,10 @@ the target. Depths count clock cycles from the start of reset.
      - 21 ``pdr_q2_r2`` proofs (abc pdr, unbounded), ``bmc_q2_r2`` (smtbmc bitwuzla, 32),
        ``bmc_q2_r4`` (40, and 36 in ``make formal-ci``), ``bmc_q3_r2`` (24),
        ``cover_q2_r2`` (46), ``cover_q2_r4`` (36), and with ``Q_TAIL`` written back
-       to the head ``pdr_q1_r2_dispatch_queued`` (abc pdr, unbounded, one active
-       queue), ``bmc_q2_r2_rewind`` (32) and ``cover_q2_r2_rewind`` (30)
+       to the head ``pdr_q1_r2_dispatch_queued`` and ``pdr_q2_r2_dispatch_queued``
+       (abc pdr, unbounded, one and two active queues, the second not in
+       ``make formal-ci``), ``bmc_q2_r2_rewind`` (32, and 28 in ``make formal-ci``) and
+       ``cover_q2_r2_rewind`` (30)
      - 1,800 s, 3,600 s for ``bmc_q2_r2`` and ``bmc_q2_r4``
    * - ``formal-route``
      - ev_seq_route, three owners offering at once, 4-bit payloads
@@ -1637,9 +1639,13 @@ never passes the tail. It dates each register write, dispatch and fetch-error re
 the cycle in which ev_csr acted on it, so that a write-back landing in the cycle of the
 head's dispatch is told apart from one landing a cycle later, after which the host
 interface lets old slots run. The property holds whether that dispatch is withdrawn or runs with
-the ring left empty, and the interface defines the second. The unbounded proof is for one
-active queue and keeps lemmas on ev_csr_queue's head, tail, dispatch and register strobe
-in the same assertion. With two queues it is bounded at 32 cycles.
+the ring left empty, and the interface defines the second. The unbounded proofs, for one
+and for two active queues, keep lemmas in the same assertion on ev_csr_queue's head, tail,
+dispatch and register strobe and on the port timing of ev_csr_sched's job and record
+states. ``bmc_q2_r2_rewind`` checks every other ring property with write-backs as well,
+to 32 cycles (28 in ``make formal-ci``). There ``fetch_slot``, ``fetch_due`` and
+``dispatch_due`` take the ring's fill from the count, because the tail that the host
+wrote lags ev_csr's by a slot after a write-back that meets a dispatch.
 
 Pass and buffer ports
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1946,8 +1952,18 @@ after 1,706 s of process time), ``bmc_q2_r2_rewind`` in 35 s and
 dispatch of the head at cycle 18 and of a fetch-error dispatch at 19. On the ev_csr from
 before the dispatch-cycle rule, the unbounded task fails at cycle 18 and
 ``bmc_q2_r2_rewind`` at cycle 29, where ``dispatch_queued`` itself fires, both with a
-trace. ``make formal-ci`` runs the last two only, because the unbounded task takes more
-than the five minutes or so that one more task may add there.
+trace. ``make formal-ci`` ran the last two only at the time, because the unbounded task
+took more than the five minutes or so that one more task may add there.
+
+A lemma on ev_csr_sched's job and record states (``lemma_rewind_sched``) has since made
+the unbounded task fast: ``pdr_q1_r2_dispatch_queued`` passed in 58, 46 and 63 s of process
+time, so ``make formal-ci`` now runs it, and ``pdr_q2_r2_dispatch_queued`` proves the
+property for two active queues in 313 and 291 s (``make formal`` only). With every ring
+property in it, ``bmc_q2_r2_rewind`` takes 266 s of process time at 32 cycles, so
+``make formal-ci`` runs ``bmc_q2_r2_rewind_ci`` at 28 cycles (83 s) in its place. These
+runs shared the machine at a load average of 7 to 11. Mutant row 84 fails
+``pdr_q1_r2_dispatch_queued`` at cycle 18 and ``bmc_q2_r2_rewind_ci`` at cycle 20, where
+``fetch_slot`` sees a fetch from the ring that the write-back emptied.
 
 ``bmc_q2_r4_ci`` run alone (niced, beside two other proofs at a load average of about
 30, with two more lemma assertions in the harness than it has now) passed in 656 s, 186
