@@ -348,7 +348,8 @@ class ev_test_repair_far extends ev_repair_test;
 
   function new(ev_env env);
     super.new(env, "repair_far_beyond");
-    budget = 8_000_000;
+    // About twice a passing run, so that a hang ends well inside the wall-clock limit
+    budget = 2_000_000;
     void'($value$plusargs("stripes=%d", stripes));
   endfunction
 
