@@ -414,6 +414,8 @@ when it misses the cases it aims at, not only when a check fires. The stop sweep
 abort copies of one decode template so that the stop pulse falls on every cycle of a
 window, and every copy gets the stop-state checks (record before ``ABORT_DONE``, no
 write after it, written lines the model's or the old ones, the next job right).
+Every test of the table has been shown failing on a planted fault of its path (see
+Checks of the testbench, where the mutant rows are listed).
 
 .. list-table::
    :header-rows: 1
@@ -2125,7 +2127,57 @@ suspect, so the rule never ran. The design writes LOCATED there, as the
 
 That the top-level tests
 can fail on a design fault is shown by the mutant runs (``make mutants``), which
-plant one-line faults in a copy of the RTL.
+plant one-line faults in a copy of the RTL. Each edge test, ``tail_rewind`` and
+``ring_accounting`` has a row of its own, written by hand on the path that the test aims
+at, and each ran with ``dv/mutants/run.sh row ID``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 38 30
+
+   * - Test
+     - Row
+     - Fault
+     - Check that fires
+   * - ``recover_stop_last_chunk``
+     - 85
+     - a tile that drains after the stop still swaps, so its write-out is offered
+       after the stop pulse
+     - ev_wdma's ``commands_before_stop_a``
+   * - ``repair_stop_solve_end``
+     - 86
+     - the successful solve done of ev_seq_dec is not counted as offered
+     - ev_seq_job's check of the stop pulse against offered commands
+   * - ``verify_stop_solve_end``
+     - 87
+     - the same in ev_seq_verify
+     - the same
+   * - ``fetch_error_abort``
+     - 88
+     - a FETCH_ERROR record does not hold its queue running, so the abort is not kept
+       waiting for it
+     - ev_csr_queue's ``finish_while_running_a``
+   * - ``repair_far_beyond``
+     - 89
+     - a failed solve ends the tile program without failing the tile
+     - the test's cycle bound, with the stripes left pending
+   * - ``repair_located_rows``
+     - 90
+     - the located bit is set at the mark's list index instead of its position
+     - the status bytes of the scoreboard and the test
+   * - ``tail_rewind``
+     - 91
+     - a ``Q_TAIL`` write drops the prefetched descriptor
+     - the test's check that the slot is not read again, and the record's tag
+   * - ``ring_accounting``
+     - 92
+     - a ``Q_SIZE`` write leaves the head where it was
+     - ev_csr_queue's ``head_in_ring_a``
+
+Rows 88 and 92 are killed by an assertion of ev_csr before the test's own check is
+reached, so these runs do not show that check firing. Row 89 hangs the engine, and the
+test fails only when its bound of 8,000,000 cycles runs out, about 630 s of wall time
+on the shared machine against the 900 s limit of its recipe.
 
 Known failures
 --------------
