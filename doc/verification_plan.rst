@@ -2176,8 +2176,10 @@ at, and each ran with ``dv/mutants/run.sh row ID``:
 
 Rows 88 and 92 are killed by an assertion of ev_csr before the test's own check is
 reached, so these runs do not show that check firing. Row 89 hangs the engine, and the
-test fails only when its bound of 8,000,000 cycles runs out, about 630 s of wall time
-on the shared machine against the 900 s limit of its recipe.
+test fails only when its cycle bound runs out. With the first bound of 8,000,000 cycles
+that took about 630 s of wall time on the shared machine, against the 900 s limit of
+its recipe, so the bound is now 2,000,000, about twice a passing run (954,209 cycles).
+Row 89 has not been run again with the new bound.
 
 Known failures
 --------------
