@@ -273,7 +273,7 @@ class ev_job_model;
     result = repair.verify(shards);
     if (result.failing_columns != 0) job.prediction.status = ev_pkg::CplMismatch;
     job.prediction.bad_count = 16'(result.suspects.size());
-    job.prediction.solves = 8'(result.solves);
+    job.prediction.solves = (result.solves > 255) ? 8'd255 : 8'(result.solves);
     job.prediction.unlocated = result.unlocated_columns != 0;
     foreach (result.suspects[i]) begin
       job.prediction.status_bytes[job.list_index_of(result.suspects[i])] = ev_pkg::ShardLocated;
