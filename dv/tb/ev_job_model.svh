@@ -394,16 +394,36 @@ class ev_job_model;
       end
     end
 
-    // A tile is written only when B holds a shard at that time, and the model
-    // does not say in which tile a shard was located
+    // A tile is written only when B holds a shard by then. Without erasures, a
+    // failed stripe wrote something only if a tile before the failing one located a
+    // shard, and the model's result does not say which tile located each one.
     job.prediction.data_written = 0;
     if (result.tiles_written != 0 && ev_repair::count_of(erased) != 0) begin
       job.prediction.data_written = 1;
     end else if (result.tiles_written != 0 && result.located.size() != 0) begin
-      job.prediction.check_data_written = !failed;
-      job.prediction.data_written = !failed;
+      job.prediction.data_written = !failed ||
+          locates_in(job, code, addr, load, erased_position, columns);
     end
     mark_inputs(job, addr, load);
+  endfunction
+
+  // Whether a REPAIR over the given leading columns alone locates a shard. These
+  // are whole tiles that passed in the full run, so this run takes the same steps
+  // there. Its butterflies are left out of the job's count.
+  protected function bit locates_in(ev_job job, ev_code code, const ref bit [63:0] addr[],
+                                    input bit load[], input bit erased_position[],
+                                    input int columns);
+    ev_stripe_t shards;
+    ev_repair repair = new(code, int'(decode_tile_width(job)));
+    ev_repair_result result;
+    longint unsigned butterflies = fft.butterflies;
+    longint unsigned xor_butterflies = fft.xor_butterflies;
+    load_stripe(job, code, addr, load, shards);
+    foreach (shards[i]) shards[i] = new[columns] (shards[i]);
+    result = repair.repair(shards, erased_position, job.solve_limit);
+    fft.butterflies = butterflies;
+    fft.xor_butterflies = xor_butterflies;
+    return result.located.size() != 0;
   endfunction
 
   // Codeword check of a stripe as it stands in memory, independent of the
