@@ -9,6 +9,9 @@ class ev_job_expect;
   bit data_written;
   bit unlocated;
 
+  // Erased marks of the pointer list as it stood at submission, by list index
+  bit erased[];
+
   // Statuses that timing may produce instead (abort, injected errors)
   ev_pkg::cpl_status_e alternatives[$];
 

@@ -160,6 +160,7 @@ class ev_job_model;
     t = 1 << job.lg_t;
     k = job.n - t;
     read_pointer_list(job, addr, erased);
+    prediction.erased = erased;
     if ((job.opcode == ev_pkg::OpRecover || job.opcode == ev_pkg::OpRepair) && ev_repair::count_of(
             erased
         ) > int'(t)) begin

@@ -44,6 +44,9 @@ class ev_scoreboard extends ev_mem_listener;
   // Destination of every write burst, and the burst statistics
   ev_write_check writes;
 
+  // Shards of each REPAIR that a write burst went to, by list index
+  protected bit repair_shards_written[ev_job][int unsigned];
+
   function new(ev_axi_mem mem, ev_job_model model, virtual ev_tb_ctrl_if ctrl);
     this.mem = mem;
     this.model = model;
@@ -122,6 +125,7 @@ class ev_scoreboard extends ev_mem_listener;
     cq_prod  = 0;
     cq_cons  = 0;
     cq_phase = 1;
+    repair_shards_written.delete();
     writes.on_reset();
   endfunction
 
@@ -209,6 +213,34 @@ class ev_scoreboard extends ev_mem_listener;
     ev_job jobs[$];
     live_jobs(jobs);
     writes.check_burst(burst, beats, jobs, cq_base, cq_entries);
+    note_repair_burst(burst, beats, jobs);
+  endfunction
+
+  // REPAIR writes only shards in B, so the shard that holds a burst's first
+  // strobed byte is in B from then on, whatever the response
+  protected function void note_repair_burst(ev_axi_burst burst, const ref ev_axi_wbeat beats[$],
+                                            const ref ev_job jobs[$]);
+    longint unsigned first = 0;
+    bit found = 0;
+    foreach (beats[b]) begin
+      for (int unsigned lane = 0; lane < 64; lane++) begin
+        if (beats[b].strb[lane] && !found) begin
+          first = (((burst.ax.addr >> 6) + b) << 6) + lane;
+          found = 1;
+        end
+      end
+    end
+    if (!found) return;
+    foreach (jobs[j]) begin
+      ev_job job = jobs[j];
+      if (job.opcode != ev_pkg::OpRepair) continue;
+      foreach (job.prediction.output_shard[i]) begin
+        if (job.prediction.output_shard[i] && first >= job.shard_addr[i] &&
+            first < job.shard_addr[i] + job.shard_bytes) begin
+          repair_shards_written[job][i] = 1;
+        end
+      end
+    end
   endfunction
 
   virtual function void write_beat(longint unsigned line, ev_line_t data, ev_strb_t strb,
@@ -451,6 +483,67 @@ class ev_scoreboard extends ev_mem_listener;
     endcase
 
     if (stopped && seen != ev_pkg::CplAborted) check_status_array(job, seen, record);
+    if (stopped && record.error_index != ErrorIndexPointerList)
+      check_stop_counts(job, record, seen);
+    if (repair_shards_written.exists(job)) repair_shards_written.delete(job);
+  endfunction
+
+  // Bad-shard count and solves of a job stopped by an error or an abort, as they
+  // stood at the stop. B and the suspects only grow and the solves only add up, so
+  // each lies between what the bus has shown and the model's run of the whole job.
+  protected function void check_stop_counts(ev_job job, ev_pkg::cpl_t record,
+                                            ev_pkg::cpl_status_e seen);
+    ev_job_expect prediction = job.prediction;
+    string who = $sformatf("%s %s", job.describe(), seen.name());
+    int unsigned marked = 0;
+    int unsigned least = 0;
+    int unsigned most = prediction.bad_count;
+    int unsigned located;
+
+    // ENCODE and DELTA count no shards, and only REPAIR and VERIFY solve
+    if (job.opcode != ev_pkg::OpRepair && job.opcode != ev_pkg::OpVerify) begin
+      if (record.solves != 0) begin
+        ev_tb_log::error(name, $sformatf("%s with %0d solves", who, record.solves));
+      end
+      if (job.opcode != ev_pkg::OpRecover && record.bad_count != 0) begin
+        ev_tb_log::error(name, $sformatf("%s with bad-shard count %0d", who, record.bad_count));
+      end
+      return;
+    end
+
+    // B holds the marked shards once the list is counted, and every shard that
+    // was written. An abort before the count leaves it at zero.
+    if (job.opcode == ev_pkg::OpRepair) begin
+      foreach (prediction.erased[i]) marked += prediction.erased[i];
+      least = marked;
+      if (repair_shards_written.exists(job)) begin
+        bit written[int unsigned] = repair_shards_written[job];
+        foreach (written[i]) if (i >= prediction.erased.size() || !prediction.erased[i]) least++;
+      end
+      if (most < marked) most = marked;
+    end
+    if (seen == ev_pkg::CplAborted && record.bad_count == 0 && least == marked) least = 0;
+    if (record.bad_count < least || record.bad_count > most) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s with bad-shard count %0d, the stop allows %0d to %0d",
+                       who,
+                       record.bad_count,
+                       least,
+                       most
+                       ));
+    end
+
+    // A located shard needs a solve
+    located = (record.bad_count > marked) ? record.bad_count - marked : 0;
+    if (record.solves > prediction.solves || (located != 0 && record.solves == 0)) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s with %0d solves and %0d located, the whole job takes %0d solves",
+                       who,
+                       record.solves,
+                       located,
+                       prediction.solves
+                       ));
+    end
   endfunction
 
   protected function void check_error_record(ev_job job, ev_pkg::cpl_t record,
@@ -510,9 +603,13 @@ class ev_scoreboard extends ev_mem_listener;
     bit [15:0] error_index = record.error_index;
     int unsigned located = 0;
     int unsigned hidden = 0;
+    int unsigned in_set = 0;
+    int unsigned read_errors = 0;
     if (!job.status_enabled() || error_index == ErrorIndexPointerList) return;
     for (int unsigned i = 0; i < job.n; i++) begin
       code = mem.read_byte(job.status_addr + i);
+      if (code inside {ev_pkg::ShardUnrecovered, ev_pkg::ShardWriteError}) in_set++;
+      if (code == ev_pkg::ShardReadError) read_errors++;
       // An error code hides whether a VERIFY suspect had been found
       if ((i == error_index || code inside {ev_pkg::ShardReadError, ev_pkg::ShardWriteError}) &&
           job.opcode == ev_pkg::OpVerify && job.prediction.status_bytes[i] == ev_pkg::ShardLocated) begin
@@ -570,6 +667,20 @@ class ev_scoreboard extends ev_mem_listener;
                        seen.name(),
                        record.bad_count,
                        located
+                       ));
+    end
+
+    // A REPAIR's count is the size of B, which the array marks. Only its shards are
+    // written, and a shard refused on read may or may not have been in B.
+    if (job.opcode == ev_pkg::OpRepair &&
+        (record.bad_count < in_set || record.bad_count > in_set + read_errors)) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s %s with bad-shard count %0d, its status array marks %0d of B and %0d READ_ERROR",
+                       job.describe(),
+                       seen.name(),
+                       record.bad_count,
+                       in_set,
+                       read_errors
                        ));
     end
   endfunction
