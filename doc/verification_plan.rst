@@ -82,7 +82,22 @@ Checks made on every job
   its record by the end of the test.
 * Status, tag, bad-shard count, error index, solves, UNLOCATED and the reserved
   fields match the model. DATA_WRITTEN must equal what the bus carried, which is
-  whether a write burst to one of the job's shards was accepted.
+  whether a write burst to one of the job's shards was accepted. For a FAILED REPAIR
+  without erasures the model also says whether a tile before the failing one
+  located a shard, by running the REPAIR again over those tiles alone, and
+  DATA_WRITTEN must agree with it.
+* A job stopped by an error or an abort reports the bad-shard count and solves as
+  they stood at the stop, so each is held to a range. B and the suspects only grow
+  and the solves only add up. A REPAIR's count lies between the shards that the bus
+  has shown in B (every shard marked erased and every shard that got a write burst)
+  and the model's count for the whole job, and it is zero only in an abort that
+  leaves every shard unwritten, since the list may not have been counted yet. A
+  VERIFY's count is at most the model's. The solves are at most the model's, and at
+  least one when the count holds a located shard. ENCODE, DELTA and RECOVER report no
+  solves, and ENCODE and DELTA a count of zero. With a status array, a stopped
+  REPAIR's count must equal the number of shards marked UNRECOVERED or WRITE_ERROR,
+  plus at most those marked READ_ERROR. A pointer-list READ_ERROR is held to none of
+  this.
 * A job that completes OK has every predicted output byte in memory, and its
   stripe, read back from memory, has a zero syndrome in every column. This codeword
   check uses the stripe-level model directly and does not depend on the predicted
@@ -2229,9 +2244,6 @@ Not covered yet
   which takes the failing columns in stripe order. A design that took them in
   another order would fail ``verify_bound`` there, though it might still meet the
   host interface, which gives no order.
-* DATA_WRITTEN of a FAILED REPAIR without erasures, whose shards were located in a
-  tile before the failing one, is compared only with the bus, because the model
-  does not say in which tile a shard joined B.
 * At configurations other than the default, each job type runs in one or two
   tests on short stripes (see Configuration sweep). The directed DELTA, RECOVER,
   REPAIR and VERIFY tests, stops, errors, the host tests and the measured targets run
@@ -2242,8 +2254,16 @@ Not covered yet
   fetch error has been dispatched, and a write of 1 to the RO ``GLOBAL_ERROR`` cause.
   Rings of more than 128 slots and completion rings of more than 256 records are not
   used.
-* The bad-shard count of a REPAIR that stopped on a write error, and the solves of an
-  ABORTED REPAIR or VERIFY, are compared with nothing.
+* The host interface gives the bad-shard count and the solves of a stopped REPAIR or
+  VERIFY only as they stood at the stop, so they are held to the ranges under Checks
+  made on every job and not to one value. It gives no value for UNLOCATED of a
+  stopped VERIFY, or for the count and solves after a pointer-list READ_ERROR, and
+  these are compared with nothing.
+* No test stops a REPAIR on a read or write error, or by an abort, while shards are
+  still to be located in later tiles, so the upper end of those ranges is reached
+  only at the model's final count. In that case the status-array check would also
+  fail the stop wrongly, because it expects every shard of the model's final B as
+  UNRECOVERED.
 * ``power_quiesce`` compares the registers that its snapshot reads, which leave out
   ``Q_BASE_LO``, ``Q_BASE_HI``, ``Q_SIZE``, ``Q_CTRL``, ``CQ_BASE_LO``, ``CQ_BASE_HI``
   and ``ERROR``.
