@@ -94,10 +94,10 @@ Checks made on every job
   leaves every shard unwritten, since the list may not have been counted yet. A
   VERIFY's count is at most the model's. The solves are at most the model's, and at
   least one when the count holds a located shard. ENCODE, DELTA and RECOVER report no
-  solves, and ENCODE and DELTA a count of zero. With a status array, a stopped
-  REPAIR's count must equal the number of shards marked UNRECOVERED or WRITE_ERROR,
-  plus at most those marked READ_ERROR. A pointer-list READ_ERROR is held to none of
-  this.
+  solves, and ENCODE and DELTA a count of zero. With a status array, the count of a
+  REPAIR stopped by an error must equal the number of shards marked UNRECOVERED or
+  WRITE_ERROR, plus at most those marked READ_ERROR. A pointer-list READ_ERROR is
+  held to none of this.
 * A job that completes OK has every predicted output byte in memory, and its
   stripe, read back from memory, has a zero syndrome in every column. This codeword
   check uses the stripe-level model directly and does not depend on the predicted
@@ -2259,11 +2259,12 @@ Not covered yet
   made on every job and not to one value. It gives no value for UNLOCATED of a
   stopped VERIFY, or for the count and solves after a pointer-list READ_ERROR, and
   these are compared with nothing.
-* No test stops a REPAIR on a read or write error, or by an abort, while shards are
-  still to be located in later tiles, so the upper end of those ranges is reached
-  only at the model's final count. In that case the status-array check would also
-  fail the stop wrongly, because it expects every shard of the model's final B as
-  UNRECOVERED.
+* The status-array check of a REPAIR stopped by an error expects every shard of the
+  model's final B as UNRECOVERED, which is right only when no shard is left to be
+  located after the stop. A stop with shards still to be located would fail there
+  although the host interface allows it. The only REPAIR stopped by a write error
+  (in ``decode_errors``) has its one bad shard located in its only tile, so the count
+  range is met there at the model's final count.
 * ``power_quiesce`` compares the registers that its snapshot reads, which leave out
   ``Q_BASE_LO``, ``Q_BASE_HI``, ``Q_SIZE``, ``Q_CTRL``, ``CQ_BASE_LO``, ``CQ_BASE_HI``
   and ``ERROR``.
