@@ -17,6 +17,8 @@ TB_TIMEOUT_stop_states_repair = 1800
 TB_TIMEOUT_recover_stop_last_chunk = 1800
 TB_TIMEOUT_repair_stop_solve_end = 1800
 TB_TIMEOUT_verify_stop_solve_end = 1800
+# The largest rings take about 35,000 descriptors through the engine
+TB_TIMEOUT_large_rings = 3600
 # An elaboration $fatal (an illegal configuration) must stop the build despite -Wno-fatal.
 # Verilator's push-down of selects takes half the conversion time of the whole engine and
 # is left out.
@@ -55,6 +57,7 @@ TB_TESTS += mixed_random host_addresses scheduler_enable decode_read_errors abor
 TB_TESTS += recover_stop_last_chunk repair_stop_solve_end verify_stop_solve_end \
 	fetch_error_abort repair_far_beyond repair_located_rows
 TB_TESTS += tail_rewind ring_accounting
+TB_TESTS += abort_fetch_error_record global_error_rules large_rings
 TB_TEST_RUNS = $(addprefix tb-test-,$(TB_TESTS))
 
 .PHONY: tb-selftest tb-test $(TB_TEST_RUNS)
