@@ -253,6 +253,15 @@ Design review findings are named by their failing case. Shapes are written (n, k
        HALTED is cleared. SLVERR on a completion record: ``CQ_PROD`` stays, cause 2,
        and the next record takes the same slot.
      -
+   * - ``register_rules``
+     - ``Q_BASE_LO`` and ``Q_SIZE`` of an enabled queue and ``CQ_SIZE`` with the
+       scheduler on are written and must read back unchanged. Once the queue is
+       disabled, ``Q_SIZE`` written with 0 stores 1 and sets ``Q_HEAD`` and ``Q_TAIL``
+       to 0, and ``Q_TAIL`` ignores the bits at and above ``LG_ENTRIES``. A write with
+       WSTRB 0011 gets SLVERR and changes nothing, and accesses to offsets 0x040, 0x300
+       and a queue's 0x2C get SLVERR and read zero. ``ID`` reads through a 4 KiB alias,
+       and a job then runs on the resized two-slot ring.
+     -
    * - ``invalid_desc``
      - One descriptor per illegal field: opcode 0 and 6, a reserved flag, reserved
        bytes, n = 1, n = 4,097, n = 2^MAX_LG_N + 1 (when that is below 4,097),
@@ -2248,8 +2257,6 @@ Not covered yet
   tests on short stripes (see Configuration sweep). The directed DELTA, RECOVER,
   REPAIR and VERIFY tests, stops, errors, the host tests and the measured targets run
   on the default build only.
-* ``register_rules``, which checks that the ring-configuration registers ignore
-  writes while the queue is enabled, has no row in the tables above.
 * These rules of the host interface have no top-level test: an abort of a queue whose
   fetch error has been dispatched, and a write of 1 to the RO ``GLOBAL_ERROR`` cause.
   Rings of more than 128 slots and completion rings of more than 256 records are not
