@@ -427,6 +427,61 @@ Design review findings are named by their failing case. Shapes are written (n, k
        fetch, entry, job, abort or halt left. ``+seed=N`` gives another stimulus, and a
        run takes about 40 s of wall time on the shared machine.
      -
+   * - ``abort_fetch_error_record``
+     - Fixed latencies (24 cycles for reads, 48 for write responses), no backpressure
+       and no skew on the register port, so that the rounds differ only in the cycle of
+       one write. A descriptor whose fetch gets SLVERR is rung with a good one behind
+       it. A dry run finds the FETCH_ERROR record's AW and B, and each round then writes
+       ABORT one cycle later than the one before, from 40 cycles before that AW to 8
+       after that B, on all eight queues in turn and across the wrap of their
+       four-slot rings. Only ABORT_DONE is enabled, so ``irq_o`` gives the cycle of the
+       acknowledgement. When the error was dispatched, exactly one record must land,
+       its B must come before ABORT_DONE, and then ``Q_STATUS`` must read HALTED alone,
+       ``Q_IRQ_STATUS`` COMPLETION, HALTED and ABORT_DONE, and ``Q_HEAD`` the slot after
+       the failed one. When it was dropped, no record may come, ``Q_STATUS`` must read
+       0, only ABORT_DONE may be set and the head stays on the failed slot. Either way
+       ``Q_TAIL``, ``Q_CTRL``, ``Q_PENDING``, ``CQ_PROD`` and ``STATUS`` must read as
+       the interface gives, every fetch of the queue must have returned before
+       ABORT_DONE and none may follow it, and after the queue is enabled again (which
+       must clear HALTED) the dropped descriptor and the one behind run once each. The
+       sweep fails unless some aborts land before the dispatch, some while the record
+       is in flight and some after its B. On the default build the record's AW comes
+       36 cycles and its B 84 cycles after the doorbell, and of the 93 rounds 25 aborts
+       land before the dispatch, 6 before the AW, 48 with the record in flight and 14
+       after its B. ABORT_DONE follows the record's B by 4 to 15 cycles, and a run takes
+       96,470 cycles (``make tb-test-abort_fetch_error_record``).
+     -
+   * - ``global_error_rules``
+     - ``ERROR``, ``STATUS`` and ``Q_IRQ_STATUS`` written around two global halts, a
+       status-array write error of queue 5's slot 3 and a refused record of queue 6's
+       slot 2. Before, during and after each halt, writes of 1 to GLOBAL_ERROR on
+       every queue and writes of 0, all ones and the complement of its value to
+       ``ERROR`` answer OKAY and change nothing. During a halt every queue shows
+       GLOBAL_ERROR, ``irq_o`` and ``IRQ_LINES`` are high on exactly the queues that
+       enable it (0, 2, 5 and 6) and follow a change of the enable, all ones written
+       to ``Q_IRQ_STATUS`` clear COMPLETION but leave GLOBAL_ERROR, and writes to
+       ``STATUS`` without the HALTED bit leave the halt, ``ERROR`` and the job held
+       on queue 1 or 2 as they were. Writing HALTED clears ``ERROR`` and every
+       GLOBAL_ERROR, lowers the lines and lets the held job run.
+     -
+   * - ``large_rings``
+     - Rings of 256, 512 and 1,024 slots on queues 1 to 3, fed at once, each round its
+       wrap, with a completion ring of 512 records that wraps four times. A full ring
+       of 255 descriptors is then rung on queue 1 with one doorbell while the scheduler
+       is off, from the middle of the ring. The completion ring is then resized to
+       32,768 records, which must set ``CQ_PROD`` to slot 0 with phase 1, and queue 0,
+       with a ring of 32,768 slots, takes 32,784 descriptors round its wrap beside 300
+       on queue 1 and 100 on queue 2, so that the completion ring goes round once and
+       ``CQ_PROD`` must end with phase 0. Each ring holds up to 200 descriptors at a
+       time. Seven descriptors in eight fail validation (opcode 0) and the rest, and
+       every one within 8 slots of the largest ring's wrap, are (8, 4) ENCODE jobs with
+       64-byte shards. Doorbells come after 1 to 16 descriptors and carry random bits
+       at and above ``LG_ENTRIES``, which ``Q_TAIL`` must ignore. After each phase every
+       queue must have head and tail at software's tail and nothing outstanding.
+       ``+max_lg=N`` gives the largest ring and completion ring 2^N entries instead.
+       A run takes 35,399 descriptors through the engine in about 1.26 million cycles,
+       214 s of wall time on the shared machine (``make tb-test-large_rings``).
+     -
 
 Edge tests
 ~~~~~~~~~~
@@ -2257,10 +2312,13 @@ Not covered yet
   tests on short stripes (see Configuration sweep). The directed DELTA, RECOVER,
   REPAIR and VERIFY tests, stops, errors, the host tests and the measured targets run
   on the default build only.
-* These rules of the host interface have no top-level test: an abort of a queue whose
-  fetch error has been dispatched, and a write of 1 to the RO ``GLOBAL_ERROR`` cause.
-  Rings of more than 128 slots and completion rings of more than 256 records are not
-  used.
+* A W1C write in the cycle that hardware sets the same cause has no top-level test.
+* Descriptor rings of 2,048 to 16,384 slots and completion rings of 1,024 to 16,384
+  records are not used. ``large_rings`` runs rings of 256, 512, 1,024 and 32,768 slots
+  and completion rings of 512 and 32,768 records.
+* The rounds of ``abort_fetch_error_record`` have fixed timing, so another seed changes
+  only the data, not where the aborts land. Only a single fetch error is aborted, never
+  one queued behind another queue's record.
 * The host interface gives the bad-shard count and the solves of a stopped REPAIR or
   VERIFY only as they stood at the stop, so they are held to the ranges under Checks
   made on every job and not to one value. It gives no value for UNLOCATED of a
