@@ -29,6 +29,8 @@ class ev_host_driver;
   // Completion service
   bit service_enabled = 1;
   int unsigned poll_interval = 64;
+  // Set while the service is in a pass, so that a test that stops it can wait for the pass
+  bit consuming;
   longint unsigned records_consumed;
   longint unsigned records_by_queue[ev_pkg::NumQueues];
   longint unsigned service_passes;
@@ -273,7 +275,9 @@ class ev_host_driver;
       idle_cycles++;
       if (ctrl.irq != '0 || idle_cycles >= poll_interval) begin
         idle_cycles = 0;
+        consuming   = 1;
         consume();
+        consuming = 0;
       end
     end
   endtask
