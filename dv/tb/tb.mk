@@ -56,7 +56,7 @@ TB_TESTS += mixed_random host_addresses scheduler_enable decode_read_errors abor
 	delta_read_errors
 TB_TESTS += recover_stop_last_chunk repair_stop_solve_end verify_stop_solve_end \
 	fetch_error_abort repair_far_beyond repair_located_rows
-TB_TESTS += tail_rewind ring_accounting
+TB_TESTS += tail_rewind ring_accounting tail_withdraw
 TB_TESTS += abort_fetch_error_record global_error_rules large_rings
 TB_TEST_RUNS = $(addprefix tb-test-,$(TB_TESTS))
 
