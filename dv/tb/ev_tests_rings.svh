@@ -1516,8 +1516,7 @@ class ev_test_tail_withdraw extends ev_rings_test;
   // slot now and then, adds up to fresh new ones and enables the queue, straight away or
   // once the discarded fetch is back.
   task withdraw_at_head(int unsigned queue, int unsigned fresh, output int unsigned ran,
-                        output bit [31:0] status_after);
-    int unsigned head;
+                        output int unsigned head, output bit [31:0] status_after);
     int unsigned tail;
     int unsigned first;
     int unsigned live;
@@ -1634,8 +1633,11 @@ class ev_test_tail_withdraw extends ev_rings_test;
     disabled = env.ctrl.cycle;
     fetched = fetch_watch.last_cycle[queue].exists(first) ? fetch_watch.last_cycle[queue][first] :
         0;
-    withdraw_at_head(queue, $urandom_range(1, 0), ran, status);
+    withdraw_at_head(queue, $urandom_range(1, 0), ran, head, status);
     trials++;
+
+    // Counted from the batch, since the first jobs may have their records already
+    ran = (head + ring_size(queue) - first) % ring_size(queue);
 
     // What the disable met, from the fetch of the first slot and the head. The disable
     // takes effect a few cycles after it is started.
@@ -1753,9 +1755,10 @@ class ev_test_tail_withdraw extends ev_rings_test;
     queues.shuffle();
     foreach (queues[i]) begin
       int unsigned ran;
+      int unsigned head;
       bit [31:0] status;
       env.wait_cycles($urandom_range(fetch_latency + 200, 0));
-      withdraw_at_head(queues[i], $urandom_range(2, 0), ran, status);
+      withdraw_at_head(queues[i], $urandom_range(2, 0), ran, head, status);
       trials++;
     end
     host.wait_done(400_000, $sformatf("round %0d", round));
