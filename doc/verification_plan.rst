@@ -408,24 +408,68 @@ Design review findings are named by their failing case. Shapes are written (n, k
        60 s of wall time on the shared machine.
      -
    * - ``ring_accounting``
-     - 400 descriptors (``+jobs=N``) over all eight rings of 2 to 16 slots, with a
-       completion ring of 2 to 16 records: short ENCODE jobs, one in five INVALID, and
-       one in five with shards of 512 bytes to 4 KiB, so that aborts find jobs running.
-       Three aborts in four go to the queue of the running job, if one runs.
-       A quarter of the doorbells are held back for a while. Every 200 to 3,000 cycles
-       one of these happens: a queue is paused, aborted, or has descriptors withdrawn
-       from its tail end the way the host interface gives (disable, read ``Q_HEAD``,
-       rewrite slots and tail, enable) with up to two new ones added, a queue gets a
-       new ring size once all its records are consumed, software leaves the completion
-       ring alone for 500 to 8,000 cycles, the scheduler is off for up to 2,000 cycles,
-       or the memory profile changes. After each pause, abort and withdrawal the head
-       must be the first slot without a record, ``Q_TAIL`` must read as written and no
-       entry may stay buffered. At the end the records, counted as they land and as
-       software consumes them, must number the descriptors submitted less those
-       withdrawn, ``STATUS`` must show neither BUSY nor HALTED, no transfer may be
-       outstanding, and every queue must have head and tail at software's tail with no
-       fetch, entry, job, abort or halt left. ``+seed=N`` gives another stimulus, and a
-       run takes about 40 s of wall time on the shared machine.
+     - 400 descriptors (``+jobs=N``) in three phases (``+phases=N``) over all eight
+       rings of 2 to 16 slots, with a completion ring of 2 to 16 records: short ENCODE
+       jobs, one in five INVALID, and one in five with shards of 512 bytes to 4 KiB, so
+       that aborts find jobs running. The memory fails the fetch of about one descriptor
+       in sixteen (``+fault_percent=N``) with SLVERR or DECERR, at most one armed per
+       queue at a time. Three aborts in four go to the queue of the running job, if one
+       runs. A quarter of the doorbells are held back for a while. Every 200 to 3,000
+       cycles one of these happens: a queue is paused, aborted, or has descriptors
+       withdrawn from its tail end the way the host interface gives (disable, read
+       ``Q_HEAD``, rewrite slots and tail, enable) with up to two new ones added, a queue
+       gets a new ring size once all its records are consumed, software leaves the
+       completion ring alone for 500 to 8,000 cycles, the scheduler is off for up to 2,000
+       cycles, or the memory profile changes. After each pause, abort and withdrawal the
+       head must be the first slot without a record, ``Q_TAIL`` must read as written and
+       no entry may stay buffered. Every FETCH_ERROR record must carry tag 0, its slot
+       and queue, a bad-shard count of 0, error index 0xFFFF, no solves and no flag but
+       the phase, with no traffic of its job. ``Q_IRQ_STATUS.HALTED`` must be raised.
+       When software has not enabled the queue since the failed fetch, the queue must
+       read HALTED without ENABLED, ``Q_HEAD`` the slot after the failed one, and the
+       descriptor behind it must not have moved data. Software then clears the cause
+       and enables the queue. Between phases the scheduler is turned off, ``STATUS.BUSY``
+       must fall, and software takes every record. ``CQ_SIZE`` gets a new size, 0 now
+       and then, which must read back as 1, usually with a new ``CQ_BASE``. Both indices
+       must then read 0 with phase 1. Each queue is then disabled and left alone, copied
+       to a new ``Q_BASE`` with its descriptors kept, given a new ``Q_SIZE`` with its
+       descriptors withdrawn and up to three new ones, or both. The old copy of a moved
+       ring is overwritten. Head and tail must read as before a move and 0 after a size
+       write. At the end the records, counted as they land and as software consumes
+       them, must number the descriptors submitted less those withdrawn, ``STATUS`` must
+       show neither BUSY nor HALTED, no transfer may be outstanding, and every queue must
+       have head and tail at software's tail with no fetch, entry, job, abort or halt
+       left. The run fails when it sees no fetch error or no halt it could check, or
+       moves and resizes no ring. ``+seed=N`` gives another stimulus. With ``+seed=1``
+       it took 296,283 cycles for 420 descriptors, 36 of them FETCH_ERROR with their
+       halts checked, two completion rings, eight ring moves and four resizes with
+       descriptors in the ring.
+     -
+   * - ``tail_withdraw``
+     - The withdrawal of the host interface (Descriptor rings): ``Q_CTRL.ENABLE`` is
+       cleared, ``Q_HEAD`` is read once the write has its response, and software keeps a
+       random number of the descriptors from the head on, rewrites the first kept slot
+       under a new tag half the time, withdraws the rest, adds up to two new ones, writes
+       the tail and enables the queue. It enables either straight away or once
+       ``Q_STATUS.FETCHING`` has fallen, so some enables meet a discarded fetch still
+       outstanding. Right after the disable ``Q_STATUS`` must show neither ENABLED nor
+       PREFETCHED, and PREFETCHED must still be clear just before the enable. The slots
+       before the head must complete, the withdrawn and replaced descriptors must never
+       run, and a kept or new descriptor at the head must be read again after the enable
+       before it runs. First, with fixed latencies (64-cycle reads), no backpressure and
+       the service stopped, three descriptors are rung on an idle ring and the disable is
+       started 0 to 600 cycles after the doorbell, in steps of 2 (``+sweep_step=N``) up
+       to 400 and of 6 beyond, and on past 600 until a disable finds two descriptors
+       dispatched. So it lands before the fetch, with the fetch in flight, with the entry
+       buffered, while the first job runs with the next entry fetched, and after the
+       second dispatch. The sweep fails unless it has a disable with the fetch in flight,
+       one with the entry buffered, and disables with none, one and two or more
+       descriptors dispatched. Then 40 rounds (``+rounds=N``) on two to eight
+       rings at once with random latencies, backpressure and the service running, each
+       ring withdrawn at a random time up to 264 cycles after the last. After each
+       withdrawal the ring must run dry with head and tail at software's tail, and at
+       the end the engine must be idle. The run fails when no enable met an outstanding
+       fetch, or no slot was rewritten or withdrawn. ``+seed=N`` gives another stimulus.
      -
    * - ``abort_fetch_error_record``
      - Fixed latencies (24 cycles for reads, 48 for write responses), no backpressure
