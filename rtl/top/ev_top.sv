@@ -763,6 +763,15 @@ module ev_top #(
   ))
   else $error("ev_top: AXI4-Lite R dropped or changed before it was taken");
 
+  // A job is open in the DMA units from job_start to its end record
+  logic job_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) job_open_q <= 1'b0;
+    else if (job_start) job_open_q <= 1'b1;
+    else if (job_end_valid && job_end_ready) job_open_q <= 1'b0;
+  end
+
   // Clock gating, checked on each unit's own ports rather than on unit_active, so that a
   // valid left out of the activity terms shows here. No valid may reach a unit whose
   // enable is low, and no handshake or pulse of its own outputs may happen then, since a
@@ -847,6 +856,28 @@ module ev_top #(
   fix_gated_out_a : assert property (@(posedge clk_i) disable iff (!rst_n)
       spad_req_valid || forney_req_valid |-> gate_en[ev_pkg::GateFix])
   else $error("ev_top: an ev_fix output moves with its clock gated");
+
+  // Level inputs. ev_seq registers the erasure count and ev_fix's busy in every cycle, so
+  // neither may change while its clock is gated.
+  seq_levels_gated_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      !gate_en[ev_pkg::GateSeq] |-> $stable(bad_count) && $stable(fix_busy))
+  else $error("ev_top: the erasure count or ev_fix's busy changed with ev_seq's clock gated");
+
+  // Both DMA units register the job context in every cycle and first use it after
+  // job_start, which wakes them. Between jobs it may change with their clocks gated, but
+  // not while a job is open.
+  rdma_context_gated_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      job_open_q && !gate_en[ev_pkg::GateRdma] |-> $stable(job_ctx))
+  else $error("ev_top: the job context changed in a job with ev_rdma's clock gated");
+  wdma_context_gated_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      job_open_q && !gate_en[ev_pkg::GateWdma] |-> $stable(job_ctx))
+  else $error("ev_top: the job context changed in a job with ev_wdma's clock gated");
+
+  // ev_fix reads its configuration without a register, from the request that wakes it
+  // until its pipeline is empty, so the configuration must settle before that request
+  fix_config_settled_a : assert property (@(posedge clk_i) disable iff (!rst_n)
+      fix_busy || xf_spad_req_valid || (pbuf_req_valid && pbuf_req.write) |-> $stable(fix_cfg))
+  else $error("ev_top: ev_fix's configuration changed under a request");
   // verilog_format: on
 `endif
 
