@@ -33,9 +33,19 @@ interface ev_tb_ctrl_if (
   logic [ev_pkg::NumGates-1:0] unit_active;
   logic activity_probes_present;
 
+  // Clock of each gated unit and its rising edges, valid when unit_clock_probes_present
+  logic [ev_pkg::NumGates-1:0] unit_clk;
+  logic unit_clock_probes_present;
+  longint unsigned unit_edges[ev_pkg::NumGates];
+
   longint unsigned cycle = 0;
   longint unsigned engine_cycle = 0;
 
   always @(posedge clk_i) cycle++;
   always @(posedge engine_clk) engine_cycle++;
+
+  for (genvar gate = 0; gate < ev_pkg::NumGates; gate++) begin : g_unit_edges
+    initial unit_edges[gate] = 0;
+    always @(posedge unit_clk[gate]) unit_edges[gate]++;
+  end
 endinterface

@@ -15,11 +15,99 @@ virtual class ev_test_power_base extends ev_test_base;
     env.lite.timeout = 200_000;
   endfunction
 
+  // Edges of each unit's clock while its enable and test_en_i were low, and cycles in
+  // which an enabled unit's clock stood still, from clock_monitor
+  longint unsigned gated_edges  [ev_pkg::NumGates];
+  longint unsigned missed_edges [ev_pkg::NumGates];
+  longint unsigned clock_cycles;
+
   task start_power();
+    if (!env.ctrl.gate_probes_present || !env.ctrl.unit_clock_probes_present) begin
+      ev_tb_log::error(name,
+                       "the enables or the unit clocks are not probed, gated clocks unchecked");
+    end
     fork
       qc.monitor();
+      clock_monitor();
     join_none
   endtask
+
+  static function string gate_name(int unsigned gate);
+    ev_pkg::gate_e value = ev_pkg::gate_e'(gate);
+    return value.name();
+  endfunction
+
+  // Each unit's clock against its enable. The gate latches enable or test_en_i in the low
+  // phase, so the edge that ends a cycle is there exactly when the engine clock runs and
+  // either was high in that cycle. A cycle in which the testbench changed test_en_i is
+  // skipped, because the change may land after the sample and before the edge.
+  task clock_monitor();
+    longint unsigned last_edges[ev_pkg::NumGates];
+    longint unsigned last_engine_cycle;
+    logic [ev_pkg::NumGates-1:0] last_gate_en;
+    logic last_test_en;
+    bit primed = 0;
+    if (!env.ctrl.gate_probes_present || !env.ctrl.unit_clock_probes_present) return;
+    forever begin
+      @(posedge env.ctrl.clk_i);
+      #(SampleDelay);
+      if (primed && env.ctrl.test_en === last_test_en) begin
+        longint unsigned engine_edges = env.ctrl.engine_cycle - last_engine_cycle;
+        clock_cycles++;
+        for (int g = 0; g < ev_pkg::NumGates; g++) begin
+          longint unsigned edges = env.ctrl.unit_edges[g] - last_edges[g];
+          longint unsigned expected = (last_gate_en[g] || last_test_en) ? engine_edges : 0;
+          if (edges > expected) begin
+            gated_edges[g] += edges - expected;
+            if (gated_edges[g] <= 4) begin
+              ev_tb_log::error(name, $sformatf(
+                               "%s clock rose at cycle %0d with its enable and test_en_i low",
+                               gate_name(
+                                   g
+                               ),
+                               env.ctrl.cycle
+                               ));
+            end
+          end else if (edges < expected) begin
+            missed_edges[g] += expected - edges;
+            if (missed_edges[g] <= 4) begin
+              ev_tb_log::error(name, $sformatf(
+                               "%s clock stood still at cycle %0d with %s high",
+                               gate_name(
+                                   g
+                               ),
+                               env.ctrl.cycle,
+                               last_gate_en[g] ? "its enable" : "test_en_i"
+                               ));
+            end
+          end
+        end
+      end
+      primed = !$isunknown(env.ctrl.gate_en) && !$isunknown(env.ctrl.test_en);
+      last_gate_en = env.ctrl.gate_en;
+      last_test_en = env.ctrl.test_en;
+      last_engine_cycle = env.ctrl.engine_cycle;
+      for (int g = 0; g < ev_pkg::NumGates; g++) last_edges[g] = env.ctrl.unit_edges[g];
+    end
+  endtask
+
+  function void report_power();
+    qc.report();
+    ev_tb_log::info(name, $sformatf(
+                    "unit clocks checked against their enables in %0d cycles", clock_cycles));
+    for (int g = 0; g < ev_pkg::NumGates; g++) begin
+      if (gated_edges[g] != 0 || missed_edges[g] != 0) begin
+        ev_tb_log::info(name, $sformatf(
+                        "%s clock: %0d edges while gated, %0d missing while enabled",
+                        gate_name(
+                            g
+                        ),
+                        gated_edges[g],
+                        missed_edges[g]
+                        ));
+      end
+    end
+  endfunction
 
 
   // Small ENCODE job, run to its record with software servicing the ring
@@ -43,9 +131,23 @@ virtual class ev_test_power_base extends ev_test_base;
 
   // Register state that a quiesce must keep
   task snapshot(ref bit [31:0] values[bit [31:0]]);
-    bit [31:0] regs[$] = '{RegCtrl, RegStatus, RegIrqLines, RegCqProd, RegCqCons, RegCqSize};
+    bit [31:0] regs[$] = '{
+        RegCtrl,
+        RegStatus,
+        RegError,
+        RegIrqLines,
+        RegCqBaseLo,
+        RegCqBaseHi,
+        RegCqProd,
+        RegCqCons,
+        RegCqSize
+    };
     values.delete();
     for (int q = 0; q < ev_pkg::NumQueues; q++) begin
+      regs.push_back(queue_reg(q, RegQBaseLo));
+      regs.push_back(queue_reg(q, RegQBaseHi));
+      regs.push_back(queue_reg(q, RegQSize));
+      regs.push_back(queue_reg(q, RegQCtrl));
       regs.push_back(queue_reg(q, RegQHead));
       regs.push_back(queue_reg(q, RegQTail));
       regs.push_back(queue_reg(q, RegQStatus));
@@ -205,11 +307,6 @@ class ev_test_power_idle_gating extends ev_test_power_base;
     if ($value$plusargs("skip_stall=%d", skip_stall_mode)) begin
       ev_tb_log::info(name, $sformatf("stalls with mode %0d are not made", skip_stall_mode));
     end
-  endfunction
-
-  static function string gate_name(int unsigned gate);
-    ev_pkg::gate_e value = ev_pkg::gate_e'(gate);
-    return value.name();
   endfunction
 
   protected function void miss(int unsigned gate, string what);
@@ -375,6 +472,69 @@ class ev_test_power_idle_gating extends ev_test_power_base;
     end
   endtask
 
+  task set_test_en(bit value);
+    @(posedge env.ctrl.clk_i);
+    #(DriveDelay);
+    env.ctrl.test_en = value;
+  endtask
+
+  // Waits for every enable to be low, then counts each unit's clock edges over
+  // watch_cycles engine cycles: all of them with test_en_i high, none without
+  task check_test_clocks(bit test_en);
+    longint unsigned start;
+    longint unsigned first_edges[ev_pkg::NumGates];
+    longint unsigned first_engine_cycle;
+    string mode = test_en ? "with test_en_i high" : "with test_en_i low";
+    if (!env.ctrl.unit_clock_probes_present) begin
+      ev_tb_log::error(name, $sformatf("unit clocks not probed, clocks %s unchecked", mode));
+      return;
+    end
+    host.service_enabled = 0;
+    qc.wait_quiet(1);
+    start = env.ctrl.cycle;
+    while (env.ctrl.gate_en != '0 && env.ctrl.cycle - start < 2000) begin
+      @(posedge env.ctrl.clk_i);
+      #(SampleDelay);
+    end
+    if (env.ctrl.gate_en != '0) begin
+      ev_tb_log::error(name, $sformatf(
+                       "enables 0x%03h still high, clocks %s unchecked", env.ctrl.gate_en, mode));
+      return;
+    end
+    first_engine_cycle = env.ctrl.engine_cycle;
+    for (int g = 0; g < ev_pkg::NumGates; g++) first_edges[g] = env.ctrl.unit_edges[g];
+    for (int unsigned c = 0; c < watch_cycles; c++) begin
+      @(posedge env.ctrl.clk_i);
+      #(SampleDelay);
+      if (env.ctrl.gate_en != '0) begin
+        ev_tb_log::error(name, $sformatf(
+                         "enables 0x%03h rose in the idle stretch %s", env.ctrl.gate_en, mode));
+        break;
+      end
+    end
+    for (int g = 0; g < ev_pkg::NumGates; g++) begin
+      longint unsigned edges = env.ctrl.unit_edges[g] - first_edges[g];
+      longint unsigned expected = test_en ? env.ctrl.engine_cycle - first_engine_cycle : 0;
+      if (edges != expected) begin
+        ev_tb_log::error(name, $sformatf(
+                         "%s clock made %0d edges in %0d idle cycles %s, expected %0d",
+                         gate_name(
+                             g
+                         ),
+                         edges,
+                         env.ctrl.engine_cycle - first_engine_cycle,
+                         mode,
+                         expected
+                         ));
+      end
+    end
+    ev_tb_log::info(name, $sformatf(
+                    "unit clocks over %0d idle cycles %s checked",
+                    env.ctrl.engine_cycle - first_engine_cycle,
+                    mode
+                    ));
+  endtask
+
   virtual task body();
     longint unsigned records;
     ev_job stalled;
@@ -463,13 +623,16 @@ class ev_test_power_idle_gating extends ev_test_power_base;
       ev_tb_log::info(name, "RECOVER is not built, the stalled RECOVER job is left out");
     end
 
-    // One job while test_en_i holds every gated clock running
-    env.ctrl.test_en = 1;
+    // One job while test_en_i holds every gated clock running, then an idle stretch with
+    // every enable low in which each unit's clock must still run, and one without
+    set_test_en(1);
     run_job("test_enable", 5, 24, 3, 320);
-    env.ctrl.test_en = 0;
+    check_test_clocks(1);
+    set_test_en(0);
+    check_test_clocks(0);
     host.service_enabled = 1;
     run_job("after_test_enable", 6, 16, 3, 64);
-    qc.report();
+    report_power();
   endtask
 endclass
 
@@ -535,7 +698,7 @@ class ev_test_power_quiesce extends ev_test_power_base;
     service_all();
     run_job("after_quiesce_0", 0, 64, 4, 1024);
     run_job("after_quiesce_7", 7);
-    qc.report();
+    report_power();
   endtask
 endclass
 
@@ -654,7 +817,7 @@ class ev_test_power_wake extends ev_test_power_base;
       end
       service_all(200_000, job.name);
     end
-    qc.report();
+    report_power();
   endtask
 endclass
 
@@ -778,7 +941,7 @@ class ev_test_power_deny extends ev_test_power_base;
     qc.wait_quiet(32);
     qc.quiesce($urandom_range(500, 20), 0, 1);
     service_all(400_000, "jobs behind the full ring");
-    qc.report();
+    report_power();
   endtask
 endclass
 
@@ -852,7 +1015,7 @@ class ev_test_power_flush extends ev_test_power_base;
     end
     service_all(100_000, "records after the flush");
     run_job("after_flush", 5);
-    qc.report();
+    report_power();
   endtask
 endclass
 
@@ -973,7 +1136,7 @@ class ev_test_power_race extends ev_test_power_base;
     foreach (outcomes[outcome]) begin
       ev_tb_log::info(name, $sformatf("%s: %0d", outcome, outcomes[outcome]));
     end
-    qc.report();
+    report_power();
   endtask
 endclass
 
@@ -1165,7 +1328,7 @@ class ev_test_power_reset extends ev_test_power_base;
       host.setup();
       run_job($sformatf("after_accept_reset%0d", round), round % ev_pkg::NumQueues);
     end
-    qc.report();
+    report_power();
   endtask
 endclass
 

@@ -30,6 +30,11 @@ TB_BUILD_JOBS ?= $(JOBS)
 # that needs a missing probe fails and says so.
 TB_FLAGS += $(if $(shell grep -sE 'logic\b.*\bgate_en\b' rtl/top/ev_top.sv),-DEV_TB_GATE_PROBES)
 TB_FLAGS += $(if $(shell grep -sE 'logic\b.*\bunit_active\b' rtl/top/ev_top.sv),-DEV_TB_ACTIVITY_PROBES)
+# The clock pins of the gated units are read by instance name, u_rdma to u_fix, and are
+# probed only when all nine instances are there
+TB_UNIT_PATTERN = ^\s*\) u_(rdma|wdma|spad|twid|xform|seq|loc|kes|fix) \($$
+TB_UNIT_INSTANCES = $(shell grep -csE '$(TB_UNIT_PATTERN)' rtl/top/ev_top.sv)
+TB_FLAGS += $(if $(filter 9,$(TB_UNIT_INSTANCES)),-DEV_TB_UNIT_CLOCK_PROBES)
 TB_TOP_FILELIST = rtl/ev_top.f
 TB_MODEL_SRC = dv/model/ev_model_pkg.sv
 TB_IF_SRC = dv/tb/ev_tb_ctrl_if.sv dv/tb/ev_axi_if.sv dv/tb/ev_axil_if.sv

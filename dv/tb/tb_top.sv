@@ -142,6 +142,24 @@ module tb_top;
   assign ctrl.gate_probes_present = 1'b0;
   assign ctrl.gate_en = '0;
 `endif
+
+  // Clock pin of each gated unit, in the order of ev_pkg::gate_e, so that a clock gate that
+  // ignores its enables or a unit wired to the wrong gate shows in the edge counts
+`ifdef EV_TB_UNIT_CLOCK_PROBES
+  assign ctrl.unit_clock_probes_present   = 1'b1;
+  assign ctrl.unit_clk[ev_pkg::GateRdma]  = u_dut.u_rdma.clk_i;
+  assign ctrl.unit_clk[ev_pkg::GateWdma]  = u_dut.u_wdma.clk_i;
+  assign ctrl.unit_clk[ev_pkg::GateSpad]  = u_dut.u_spad.clk_i;
+  assign ctrl.unit_clk[ev_pkg::GateTwid]  = u_dut.u_twid.clk_i;
+  assign ctrl.unit_clk[ev_pkg::GateXform] = u_dut.u_xform.clk_i;
+  assign ctrl.unit_clk[ev_pkg::GateSeq]   = u_dut.u_seq.clk_i;
+  assign ctrl.unit_clk[ev_pkg::GateLoc]   = u_dut.u_loc.clk_i;
+  assign ctrl.unit_clk[ev_pkg::GateKes]   = u_dut.u_kes.clk_i;
+  assign ctrl.unit_clk[ev_pkg::GateFix]   = u_dut.u_fix.clk_i;
+`else
+  assign ctrl.unit_clock_probes_present = 1'b0;
+  assign ctrl.unit_clk = '0;
+`endif
 `ifdef EV_TB_ACTIVITY_PROBES
   assign ctrl.activity_probes_present = 1'b1;
   assign ctrl.unit_active = ev_pkg::NumGates'(u_dut.unit_active);
