@@ -244,9 +244,10 @@ Weaknesses found by review
        repair after clock tree synthesis.
    * - Gating assertions
      - The assertions at the end of ev_top that no valid reaches a gated unit while its
-       enable is low list each unit's valids by hand, so a new port must be added to
-       them. Level inputs (``array_half``, the bad-row maps, ``fix_cfg``) are not
-       checked against the enables.
+       enable is low, and that its level inputs hold still while it cannot register
+       them, list each unit's valids and the level inputs that need a check by hand, so
+       a new port must be added to them. The unit clocks are checked against the
+       enables in the power tests only, on the behavioural clock-gate model.
    * - Abort and reset in a solve
      - ``tb-test-repair_stop`` and ``tb-test-verify_stop`` find the solve through
        ev_kes's activity bit, which is also high while a command or a coefficient is

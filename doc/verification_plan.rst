@@ -601,11 +601,53 @@ The clock enables are read from the nets that feed ev_pwr in ev_top, ``gate_en``
 ``unit_active``, both indexed by ``ev_pkg::gate_e``. tb.mk builds each probe only when
 its net is declared in ev_top, and a test that needs a missing probe fails.
 
+The gated clocks themselves are read at the clock pin of each unit (``u_rdma.clk_i`` to
+``u_fix.clk_i``), so a unit wired to the wrong gate shows as well as a gate that ignores
+its inputs. These paths are written once, in the probe block of tb_top, and tb.mk builds
+them only when all nine instances are in ev_top. The control interface counts the rising
+edges of each. In every cycle of every power test, each unit's clock must rise at the
+end of the cycle exactly when the engine clock runs and the unit's enable or
+``test_en_i`` was high in that cycle. An edge with both low and a missing edge with
+either high each fail the test. A cycle in which the testbench changes ``test_en_i`` is
+skipped, because the change may land between the sample and the edge. Each test prints
+the number of cycles checked.
+
 Beside these, concurrent assertions at the end of ev_top check each gated unit on its
 own ports, without ``unit_active``. No valid toward the unit (a command, request,
 response, pulse or AXI4 response) may be high while its enable is low, and neither may
 a handshake on one of its outputs or a pulse that it sends, because a gated unit would
 miss the first and repeat the second. They are on in every top-level test.
+
+Four more assertions there check the level inputs that a gated unit registers, or reads
+without a register, with no valid beside them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Assertion
+     - Rule and reason
+   * - ``seq_levels_gated_a``
+     - ``bad_count`` and ev_fix's busy do not change while ev_seq's enable is low. ev_seq
+       registers both in every cycle (the erasure count of the fix configuration and of
+       the solve command, the router's copy of the busy).
+   * - ``rdma_context_gated_a``, ``wdma_context_gated_a``
+     - ``job_ctx`` does not change while the DMA unit's enable is low and a job is open,
+       from ``job_start`` to the handshake of the job's end. Both units register the
+       context in every cycle and use it only after ``job_start``, which wakes them, so
+       between jobs it may change under a gated clock.
+   * - ``fix_config_settled_a``
+     - ``fix_cfg`` does not change in a cycle in which ev_fix is busy or is offered a
+       scratchpad request or a buffer-port write. ev_fix reads it without a register from
+       the request that wakes it until its pipeline is empty.
+
+The other level inputs need no check of their own. ev_spad steers every request by
+``array_half`` in the cycle of its valid and registers the half only beside a read.
+ev_xform reads the bad-row map only while it is busy. ev_loc takes the erasure count
+with a command, and its root search takes a byte of the bad-row map with each read it
+issues and carries it with the read. ev_seq reads the bad-row and located-row maps, the
+idle outputs of the DMA units, DATA_WRITTEN and the Omega result without a register or
+only while a job runs.
 
 .. list-table::
    :header-rows: 1
@@ -619,7 +661,9 @@ miss the first and repeat the second. They are on in every top-level test.
        then a job started from the gated state, an ENCODE and a RECOVER job during
        which every memory channel stops for 300 cycles, once with reads and once with
        writes in flight (the RECOVER job only when the build runs RECOVER), and a job
-       with ``test_en_i`` high. In
+       with ``test_en_i`` high. After that job every enable must fall, and each unit's
+       clock must then rise in each of 600 idle cycles while ``test_en_i`` stays high, and
+       in none of 600 once it is low. In
        every cycle an enable must be high while its unit is active, and the ev_rdma
        and ev_wdma enables while reads or writes are outstanding or read data or a
        write response is presented. Once both buses are quiet, every enable must fall
@@ -638,9 +682,10 @@ miss the first and repeat the second. They are on in every top-level test.
      - An idle block with one completion left unserviced, so that ``irq_o[2]`` is
        high. Six requests, each accepted exactly 11 cycles after QREQn falls (within
        the 256 of the specification) and never denied, with the clock stopped for 1
-       to 4,000 cycles and QACTIVE low throughout. Every global
-       and queue register must read the same after each exit, and jobs run
-       afterwards. Prints the worst accept latency.
+       to 4,000 cycles and QACTIVE low throughout. ``CTRL``, ``STATUS``, ``ERROR``,
+       ``IRQ_LINES``, the completion ring's base, size, producer and consumer, and every
+       register of each queue must read the same after each exit, and
+       jobs run afterwards. Prints the worst accept latency.
      -
    * - ``power_wake``
      - With the clock stopped after an accept, a doorbell, a ``Q_COAL`` write and an
@@ -2331,12 +2376,11 @@ Not covered yet
   A write burst still marks every live job with an output byte in its lines.
 * Write-out beats per cycle are printed by ``host_write_bursts`` and have no target.
 
-* The power tests read the clock enables, not the gated clocks, so a clock gate
-  that ignores its enable or ``test_en_i`` is not caught at the top level. The test
-  with ``test_en_i`` high checks only that the job still runs.
-* The gating assertions of ev_top list the valids of each unit's ports by hand, so a
-  new port must be added to them too. Level inputs (``array_half``, the bad-row maps,
-  ``fix_cfg``) are not checked against the enables.
+* The gated clocks are checked in the power tests only, and on the behavioural model of
+  the clock gate. The ASAP7 cell that the synthesized builds place is not simulated in
+  any power test.
+* The gating assertions of ev_top list the valids of each unit's ports and the level
+  inputs that need a check by hand, so a new port must be added to them too.
 * ``recover_abort`` and ``recover_reset`` time their stop "while a tile is computed"
   from the bus alone: every input beat has arrived, no write has been issued, and a
   fixed number of cycles has passed, so they do not prove what the engine was doing
@@ -2374,6 +2418,3 @@ Not covered yet
   although the host interface allows it. The only REPAIR stopped by a write error
   (in ``decode_errors``) has its one bad shard located in its only tile, so the count
   range is met there at the model's final count.
-* ``power_quiesce`` compares the registers that its snapshot reads, which leave out
-  ``Q_BASE_LO``, ``Q_BASE_HI``, ``Q_SIZE``, ``Q_CTRL``, ``CQ_BASE_LO``, ``CQ_BASE_HI``
-  and ``ERROR``.

@@ -209,3 +209,7 @@ It also checks the clock gating on the ports of every gated unit rather than on
 ``unit_active``, so that a valid left out of an activity term shows up. No valid may
 reach a unit while its enable is low, and no handshake or pulse of the unit's own
 outputs may happen then, because a gated unit would miss the one and repeat the other.
+Level inputs that a unit registers without a valid beside them are checked as well.
+The erasure count and ev_fix's busy hold still while ev_seq is gated, the job context
+holds still while a job is open and either DMA unit is gated, and ``fix_cfg`` does not
+change while ev_fix is busy or is offered a request.
