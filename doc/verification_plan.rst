@@ -2381,6 +2381,12 @@ Not covered yet
   any power test.
 * The gating assertions of ev_top list the valids of each unit's ports and the level
   inputs that need a check by hand, so a new port must be added to them too.
+* The four level assertions of ev_top, the unit clock checks of the power tests, the
+  idle stretches with and without ``test_en_i`` and the wider ``power_quiesce`` snapshot
+  have not yet run on the engine build, because no engine build could be made for
+  them. They pass Verilator's lint of the whole testbench only. None has been shown
+  firing on a planted fault, and the two clock-gate rows at the end of the mutant table
+  have not run.
 * ``recover_abort`` and ``recover_reset`` time their stop "while a tile is computed"
   from the bus alone: every input beat has arrived, no write has been issued, and a
   fixed number of cycles has passed, so they do not prove what the engine was doing
