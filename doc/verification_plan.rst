@@ -2383,10 +2383,12 @@ Not covered yet
   inputs that need a check by hand, so a new port must be added to them too.
 * The four level assertions of ev_top, the unit clock checks of the power tests, the
   idle stretches with and without ``test_en_i`` and the wider ``power_quiesce`` snapshot
-  have not yet run on the engine build, because no engine build could be made for
-  them. They pass Verilator's lint of the whole testbench only. None has been shown
-  firing on a planted fault, and the two clock-gate rows at the end of the mutant table
-  have not run.
+  pass the seven power tests and ``tb-test-recover``, ``-repair`` and ``-verify``. The
+  clock checks fail ``tb-test-power_idle_gating`` on the two clock-gate rows at the end
+  of the mutant table, a gate that ignores its enable (45 errors, the first a clock
+  edge of ev_rdma with its enable and ``test_en_i`` low) and one that ignores
+  ``test_en_i`` (clocks that stand still with ``test_en_i`` high). The four level
+  assertions and the wider snapshot have not been shown firing on a planted fault.
 * ``recover_abort`` and ``recover_reset`` time their stop "while a tile is computed"
   from the bus alone: every input beat has arrived, no write has been issued, and a
   fixed number of cycles has passed, so they do not prove what the engine was doing
