@@ -1627,6 +1627,17 @@ synthesized before keep their netlist, so the flow starts at the floorplan.
      - 0
      - 0
      - PASS
+   * - ``seq``
+     - 37,408
+     - 16
+     - 33.2 %
+     - 164
+     - 46
+     - 753
+     - 10
+     - 0
+     - 0
+     - PASS
 
 Slack is in ps. ``twid`` ran on ``b0e5b16``, ``fix``, ``loc_forney``, ``loc_deriv`` and
 ``loc_scale_table`` on ``888b4e9``, whose ev_fix and ev_loc are the RTL of the current
@@ -1691,6 +1702,39 @@ second, which started again at detailed routing, took 37 minutes, 34 of them and
 ``make pnr-part-loc_forney_table`` passed in 54 minutes.
 Every cut output of these parts meets the minimum output delay of -139 ps at the fast
 corner.
+
+Every part in the table above but ``seq`` ran with its cut ports timed against
+``clk_i`` at the part's pin. Since ``789cf7b`` they are timed against a reference flop of the part (see
+Budgets at a cut), which moves setup margin from a part's inputs to its outputs by the
+depth of its clock tree and takes the tree's depth off the hold of every cut input.
+None of the 14 parts has been laid out again under that budget, so their figures are
+those of the earlier one.
+
+On ``1ba65a7``, under the earlier budget and two parts at a time, ``seq`` and ``wdma``
+stopped in clock tree synthesis. The hold repair reached its buffer limit (RSZ-0060)
+after 8,609 and 8,295 buffers with -169 ps and -419 ps left, at flops behind cut inputs
+(see Budgets at a cut). The detailed router of ``loc_store`` was killed by the kernel
+for memory at 13.6 GB while that of ``spad`` held 18.9 GB, and ``spad`` was then
+stopped in its second iteration with 12,763 violations. ``rdma`` ended with an error
+whose log was not kept.
+
+On ``789cf7b``, with the reference flop, clock tree synthesis of ``seq`` needed 1,665
+hold buffers, of ``wdma`` 3,875 and of ``rdma`` 2,563, and none reached the limit. The
+detailed routers of the parts with many ports grew past the machine's memory in their
+first iteration: ``wdma`` (7,371 ports on a 246 um die at 7 % utilization) reached
+23.9 GB beside ``seq`` and ``rdma`` (8,078 ports, 269 um, 8 %) 24.3 GB alone, 16 GB of
+it by the first tenth of the iteration, and the kernel killed both. The router of
+``kes`` held 7.7 GB at the same point. We have not found what makes these routers so
+large. ``rdma`` also had -149 ps of setup after the repair at clock tree synthesis and
+-180 ps after global routing, on the AXI read data that passes through the part to
+``rdma_ret`` (``u_ret.r_i``), which has 5 % of the cycle for a wire across a 269 um
+die.
+``make pnr-part-seq`` passed on ``789cf7b``, the fourth layout of the part and the first
+with the reference flop, in 46 minutes alone on the machine but for other builds. Its
+16 macros sit in the grid of two rows on the 150 um core, and its router went from 8,389
+violations after the first iteration to 2,004, 1,466, 39, 3, 2 and none in 39 minutes,
+with a peak of 15.1 GB. It is the row of ``seq`` in the table above, and
+``make pnr-report`` reads it with the others.
 
 Earlier runs, on older RTL and under the 50 % cut budget: ``make pnr-part-twid`` passed
 every check on ``6c7f056`` (4,932 cells, 39 % utilization, +1,614 ps WC setup, +50 ps BC
@@ -1938,8 +1982,9 @@ next CI log therefore shows where the time went.
 What has not been run
 ---------------------
 
-* Of the 22 layout parts 14 have been routed (see Routed parts), seven of them
-  before the hold budget at the cuts, and ``make pnr`` has not been run as a whole.
+* Of the 22 layout parts 15 have been routed (see Routed parts). Only ``seq`` ran with
+  the cut ports timed against a reference flop, the other 14 under the earlier budget,
+  and ``make pnr`` has not been run as a whole.
 * The parts are not assembled into one layout, and the budgets between them are the
   SDC's port budgets, not figures from a placed neighbour.
 * ``spad``, ``loc_store``, ``loc_forney_table`` and the top part have no size after

@@ -15,28 +15,34 @@ Features not built
    * - Item
      - Reason and effect
    * - Layout (``make pnr``)
-     - 14 of the 22 parts are routed and pass every check (see the implementation
-       notes, Routed parts), each with no DRC violation and no unrouted net. Seven ran
-       with the hold budget at the cuts: ``make pnr-part-xform`` (25,233 cells,
-       +61 ps WC setup, +19 ps BC hold), ``-xform_transpose`` (11,126 cells, +255 ps,
-       +48 ps), ``-kes`` (26,065 cells, +293 ps, +13 ps), ``-kes_lambda`` (22,626
-       cells, +848 ps, +22 ps), ``-wdma_issue`` (27,668 cells, +207 ps, +32 ps),
-       ``-wdma_addr`` (25,134 cells, +488 ps, +22 ps) and ``-loc_forney_table``
-       (23,144 cells, +439 ps, +36 ps). Seven ran before it, with a minimum output delay of 0 at every cut
-       output, and have not been run again, so their hold figures do not include the
-       sender's share of a cut: ``twid`` on ``b0e5b16`` (+921 ps, +50 ps), ``fix``,
-       ``loc_forney``, ``loc_deriv`` and ``loc_scale_table`` on ``888b4e9``, and
-       ``rdma_align`` and ``rdma_ret`` on ``6856268``. The transposer passed at its
-       third layout, with its macros in a grid on a fixed core (see the implementation
-       notes, Floorplan of a part), and ``kes`` with the same grid. Not routed:
-       ``loc_store``, ``spad``, ``seq``, ``wdma``, ``loc``, ``rdma``, ``csr`` and the
-       top part. ``seq``, ``spad`` and ``loc_store`` have not been laid out with the
-       macro grid, which was made for the failure that stopped ``seq`` in clock tree
-       synthesis. A part takes 20 to 60 minutes on
-       this machine when two run at a time, and the detailed router of a part with
-       macros held 7 to 12.3 GB. ``make pnr`` has not run as a whole and the parts
-       are not assembled, so the skew between the parts' clock trees is not
-       budgeted. The top part's 21,437 ports give it a die of about 715 um.
+     - 15 of the 22 parts are routed and pass every check (see the implementation
+       notes, Routed parts), each with no DRC violation and no unrouted net. Since
+       ``789cf7b`` every cut port is timed against a reference flop of its part, and
+       only ``seq`` has run under that budget: ``make pnr-part-seq`` passes (37,408
+       cells with 16 macros in a grid, +164 ps WC setup, +10 ps BC hold), at its fourth
+       layout. The other 14 ran with the cut ports timed against ``clk_i`` at the part's
+       pin and have not been run again, so their figures are of that budget:
+       ``xform`` (25,233 cells, +61 ps WC setup, +19 ps BC hold), ``xform_transpose``
+       (11,126, +255 ps, +48 ps), ``kes`` (26,065, +293 ps, +13 ps), ``kes_lambda``
+       (22,626, +848 ps, +22 ps), ``wdma_issue`` (27,668, +207 ps, +32 ps),
+       ``wdma_addr`` (25,134, +488 ps, +22 ps), ``loc_forney_table`` (23,144, +439 ps,
+       +36 ps), and, before the minimum output delay at the cuts, ``twid`` on
+       ``b0e5b16`` (+921 ps, +50 ps), ``fix``, ``loc_forney``, ``loc_deriv`` and
+       ``loc_scale_table`` on ``888b4e9``, ``rdma_align`` and ``rdma_ret`` on
+       ``6856268``. Not routed: ``wdma`` and ``rdma``, whose detailed routers grew past
+       the machine's 24 GB in their first iteration and were killed (23.9 GB and
+       24.3 GB, on ``789cf7b``; the parts have 7,371 and 8,078 ports on dies of 246 and
+       269 um at 7 and 8 % utilization), ``rdma`` also with -180 ps of setup after
+       global routing on the read data that passes through it to ``rdma_ret`` (5 % of
+       the cycle for a wire across the part); ``spad`` (stopped in detailed routing at
+       18.9 GB and 12,763 violations) and ``loc_store`` (router killed for memory beside
+       ``spad``), both on ``1ba65a7``; ``csr``, ``loc`` and the top part, which have not
+       been laid out on the current configuration. A part takes 20 to 60 minutes on
+       this machine, and a detailed router of 9 to 24 GB allows one part at a time
+       for the larger ones. ``make pnr`` has not run as a whole and the parts are not
+       assembled, so the alignment of the parts' reference flops that the budget
+       assumes is not checked. The top part's 21,437 ports give it a die of about
+       715 um.
    * - Paths through a part
      - A path that enters a unit's part at one cut port and leaves it at another
        through logic, without a flop, has no share of the cycle under the cut budgets
