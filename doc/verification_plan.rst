@@ -2387,8 +2387,13 @@ Not covered yet
   clock checks fail ``tb-test-power_idle_gating`` on the two clock-gate rows at the end
   of the mutant table, a gate that ignores its enable (45 errors, the first a clock
   edge of ev_rdma with its enable and ``test_en_i`` low) and one that ignores
-  ``test_en_i`` (clocks that stand still with ``test_en_i`` high). The four level
-  assertions and the wider snapshot have not been shown firing on a planted fault.
+  ``test_en_i`` (clocks that stand still with ``test_en_i`` high). On faults planted in a
+  copy of the RTL, ``seq_levels_gated_a`` fires in ``tb-test-repair`` when ev_seq's busy
+  state is left out of its activity, and ``rdma_context_gated_a`` when the job context
+  flips at the end of each solve. ``fix_config_settled_a`` did not fire in
+  ``tb-test-recover`` with the router no longer holding a pass that changes
+  ``fix_cfg``, and the wider snapshot did not fail ``power_quiesce`` with
+  ``CQ_BASE_LO`` changed by the quiesce flush, so neither has been shown firing.
 * ``recover_abort`` and ``recover_reset`` time their stop "while a tile is computed"
   from the bus alone: every input beat has arrived, no write has been issued, and a
   fixed number of cycles has passed, so they do not prove what the engine was doing
