@@ -2347,7 +2347,8 @@ reached, so these runs do not show that check firing. Row 89 hangs the engine, a
 test fails only when its cycle bound runs out. With the first bound of 8,000,000 cycles
 that took about 630 s of wall time on the shared machine, against the 900 s limit of
 its recipe, so the bound is now 2,000,000, about twice a passing run (954,209 cycles).
-Row 89 has not been run again with the new bound.
+With the new bound row 89 is killed again (``test did not finish within 2000000 cycles``),
+after about 4 minutes of build and run together.
 
 Known failures
 --------------
