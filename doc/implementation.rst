@@ -1735,6 +1735,9 @@ with the reference flop, in 46 minutes alone on the machine but for other builds
 violations after the first iteration to 2,004, 1,466, 39, 3, 2 and none in 39 minutes,
 with a peak of 15.1 GB. It is the row of ``seq`` in the table above, and
 ``make pnr-report`` reads it with the others.
+``make pnr-part-csr`` followed on the same tree, with 220 hold buffers at clock tree
+synthesis and +94 ps of setup after global routing. Its router had 8,893 violations after
+the first iteration and was stopped in the second to free memory for other builds.
 
 Earlier runs, on older RTL and under the 50 % cut budget: ``make pnr-part-twid`` passed
 every check on ``6c7f056`` (4,932 cells, 39 % utilization, +1,614 ps WC setup, +50 ps BC

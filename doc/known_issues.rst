@@ -36,8 +36,11 @@ Features not built
        global routing on the read data that passes through it to ``rdma_ret`` (5 % of
        the cycle for a wire across the part); ``spad`` (stopped in detailed routing at
        18.9 GB and 12,763 violations) and ``loc_store`` (router killed for memory beside
-       ``spad``), both on ``1ba65a7``; ``csr``, ``loc`` and the top part, which have not
-       been laid out on the current configuration. A part takes 20 to 60 minutes on
+       ``spad``), both on ``1ba65a7``; ``csr``, whose first layout with the reference flop
+       (+94 ps after global routing, 8,893 violations after the first router iteration)
+       was stopped in its second router iteration to free memory for other builds, and
+       ``loc`` and the top part, which have not been laid out on the current
+       configuration. A part takes 20 to 60 minutes on
        this machine, and a detailed router of 9 to 24 GB allows one part at a time
        for the larger ones. ``make pnr`` has not run as a whole and the parts are not
        assembled, so the alignment of the parts' reference flops that the budget
