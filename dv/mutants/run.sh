@@ -48,6 +48,27 @@ classify() {
     }' "$1"
 }
 
+# Run a command holding one of MUTANT_ENGINE_SLOTS locks. A row whose test builds the
+# whole engine needs about 2.5 GB to compile, and eight of them side by side under
+# make ci ran the machine out of memory, so only this many build and run at once. The
+# wait for a slot is not part of the row's time limit.
+engine_slot() {
+  local slot fd rc
+  while true; do
+    for slot in $(seq 1 "${MUTANT_ENGINE_SLOTS:-4}"); do
+      exec {fd}>"$work/engine.$slot.lock"
+      if flock -n "$fd"; then
+        "$@"
+        rc=$?
+        exec {fd}>&-
+        return $rc
+      fi
+      exec {fd}>&-
+    done
+    sleep 5
+  done
+}
+
 # One row: copy, apply, run, classify; writes "id<TAB>unit<TAB>result<TAB>status"
 run_row() {
   local id=$1 unit file line old new test
@@ -79,7 +100,9 @@ open(path, "w").write("\n".join(lines))
 PY
     log=$copy/run.log
     # The copy runs as a make of its own, not as part of the make that called us
-    timeout "${MUTANT_TIMEOUT:-900}" env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+    local slot=
+    case $test in tb-test-* | sweep-*) slot=engine_slot ;; esac
+    $slot timeout "${MUTANT_TIMEOUT:-900}" env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
       make -C "$copy" "$test" BUILD="$copy/build" JOBS="${JOBS:-2}" >"$log" 2>&1
     status=$?
     result=$(classify "$log" "$status")

@@ -130,6 +130,10 @@ $(TB_DIR)/top/tb_top $(TB_DIR)/perf/tb_top: $(TB_PKG_SRC) $(TB_IF_SRC) $(TB_SWEE
 # failure without failing the target, and fails it if it passes, so that the
 # list stays true.
 TB_KNOWN_FAILURES = dv/tb/known_failures.txt
+# A failing run stops before Verilator writes its coverage, which would leave an empty
+# file that the coverage report rejects, so a listed test runs without coverage
+TB_KNOWN_FAILING := $(shell sed -n 's/^\([a-z0-9_]*\).*/\1/p' $(TB_KNOWN_FAILURES))
+$(addprefix tb-test-,$(TB_KNOWN_FAILING)): COV_RUN_FLAGS =
 
 define tb_run
 	@log=$(TB_DIR)/$*.log; \
