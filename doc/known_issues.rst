@@ -180,9 +180,13 @@ Missed or reduced figures
      - A solve drops the prefetched next tile, which costs one more tile load per
        solve.
    * - CI time
-     - ``.ci/run`` on a clean clone of ``7dee9cc`` with an empty HOME and a cold compiler
-       cache passed in 2,014 s (33.6 minutes) on eight cores, with one layout part
-       running beside it, against the aim of half an hour. ``make formal-ci`` took 508 s
+     - ``.ci/run`` on a clean clone of ``9a4afcf`` with an empty HOME and a cold compiler
+       cache passed in 2,500 s (41.7 minutes) on eight cores with nothing else running,
+       against the aim of half an hour: ``make formal-ci`` 497 s, 85 of the 86 mutant
+       rows killed and row 69 waived. The top-level mutant rows now build four at a time
+       (see the mutant table's README), since eight side by side ran the machine out of
+       memory. On ``7dee9cc``, with 76 rows and one layout part beside it, the run had
+       passed in 2,014 s. ``make formal-ci`` took 508 s
        of it with 8 jobs, no task ran twice, and ``tb-test-recover_perf`` ended at
        1,030 s on its own -O2 build. The last recipes were the 76 mutant rows (75
        killed, row 69 waived). The ``ci-time`` lines of the log give the start, end and
