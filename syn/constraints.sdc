@@ -158,10 +158,15 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4.0 $data_outputs
 
 # Exceptions
-# rst_ni is asynchronous. It clears the reset synchronizer directly and its
-# deassertion reaches the rest of the block only through the synchronizer flops,
-# so no path from the pin is timed against clk_i.
-set_false_path -from [get_ports rst_ni]
+# The block's rst_ni is asynchronous. It clears the reset synchronizer directly and its
+# deassertion reaches the rest of the block only through the synchronizer flops, so no
+# path from that pin is timed against clk_i. In every layout part but the top one,
+# rst_ni is the synchronizer's output, which ev_top wires to every unit: there it is a
+# cut input like any other, with its budget from the cut above, and the recovery and
+# removal checks at every asynchronous reset pin of the part stay on.
+if {!$is_part || $design eq "ev_part_top"} {
+  set_false_path -from [get_ports rst_ni]
+}
 # qreqn_i may come from another clock domain and goes straight into the two-flop
 # synchronizer of ev_pwr, so only the synchronizer's second flop is timed against clk_i.
 set qreqn_ports [get_ports -quiet qreqn_i]

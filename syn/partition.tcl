@@ -44,7 +44,8 @@ foreach name [array names part_path] {
 }
 
 # Ports of each partition wired straight to a partition nested in it, with no logic in
-# between. The SDC gives these pass-through wires a share of their own. A port that is
+# between. The SDC gives these pass-through wires a share of their own; the reset is one
+# of them where it passes on, since it is timed like data. A port that is
 # assembled from several wires (a struct, say) is joined to them by plain connections,
 # which select does not follow, so these become buffers for the search only.
 opt_clean -purge
@@ -92,14 +93,14 @@ set pass_out [open $::env(EV_PART_PASS_OUT) w]
 puts $pass_out "# Pass-through ports of ev_part_$part, written by syn/partition.tcl"
 if {$part ne "top"} {
   foreach port [lsort $pass($part)] {
-    if {$port ni {clk_i rst_ni}} {
+    if {$port ne "clk_i"} {
       puts $pass_out "own $port"
     }
   }
 }
 foreach {name instance} $nested {
   foreach port [lsort $pass($name)] {
-    if {$port ni {clk_i rst_ni}} {
+    if {$port ne "clk_i"} {
       puts $pass_out "nested $instance.$port"
     }
   }

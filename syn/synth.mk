@@ -154,8 +154,9 @@ $(addprefix pnr-part-netlist-,$(PNR_PART_NAMES)): pnr-part-netlist-%: syn-tools
 	@grep -c '^nested' $(call pnr_part_pass,$*) | xargs echo "ev_part_$*: ports to pass-through ports of nested parts:"
 
 # The port budgets are fixed when the flow reads the SDC after synthesis, so a newer
-# list of pass-through ports sends the part back to that step
-pnr_part_budgets = if [ $(call pnr_part_pass,$1) -nt $(call pnr_part_results,$1)/1_synth.sdc ]; then \
+# list of pass-through ports or a newer SDC sends the part back to that step
+pnr_part_budgets = if [ $(call pnr_part_pass,$1) -nt $(call pnr_part_results,$1)/1_synth.sdc ] || \
+	[ syn/constraints.sdc -nt $(call pnr_part_results,$1)/1_synth.sdc ]; then \
 	rm -f $(call pnr_part_results,$1)/1_synth.odb $(call pnr_part_results,$1)/1_synth.sdc; fi
 
 # Synthesis and timing of one part, for its size
