@@ -66,6 +66,10 @@ module ev_seq #(
     input  logic         wdma_idle_i,
     input  logic         wdma_data_written_i,
 
+    // First shard-write error from ev_wdma
+    input logic                               write_fail_valid_i,
+    input logic [ev_pkg::ShardIndexWidth-1:0] write_fail_index_i,
+
     // ev_xform
     output logic       pass_valid_o,
     input  logic       pass_ready_i,
@@ -244,6 +248,8 @@ module ev_seq #(
       .write_done_valid_i(write_done_valid_i),
       .write_error_i(write_done_i.error),
       .write_error_index_i(write_done_i.error_index),
+      .write_fail_valid_i(write_fail_valid_i),
+      .write_fail_index_i(write_fail_index_i),
       .run_o(run),
       .engine_done_i(engine_done),
       .engine_offering_i(engine_offering),

@@ -52,6 +52,8 @@ module ev_seq_job #(
     input  logic                       write_done_valid_i,
     input  logic                       write_error_i,
     input  logic      [IndexWidth-1:0] write_error_index_i,
+    input  logic                       write_fail_valid_i,
+    input  logic      [IndexWidth-1:0] write_fail_index_i,
 
     // ENCODE loader, runner and pass generator
     output logic run_o,
@@ -123,7 +125,9 @@ module ev_seq_job #(
 
   always_comb begin
     load_error = load_done_valid_i && load_error_i;
-    write_error = write_done_valid_i && write_error_i;
+    // ev_wdma reports a shard-write error as soon as it has the B, and the write_done
+    // error stays for the status array and for any command that ends with one
+    write_error = write_fail_valid_i || (write_done_valid_i && write_error_i);
     abort = job_abort_i;
     fail = 1'b0;
     fail_status = ev_pkg::CplAborted;
@@ -142,7 +146,7 @@ module ev_seq_job #(
       end else if (write_error) begin
         fail = 1'b1;
         fail_status = ev_pkg::CplWriteError;
-        fail_index = write_error_index_i;
+        fail_index = write_fail_valid_i ? write_fail_index_i : write_error_index_i;
         fail_shard = 1'b1;
       end else if (abort) begin
         fail = 1'b1;
@@ -335,6 +339,28 @@ module ev_seq_job #(
   else $error("ev_seq_job: job start longer than one cycle");
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_stop_o |-> !engine_offering_i)
   else $error("ev_seq_job: stop while a command is offered");
+
+  // A write error in a running job stops it, and unless a read error came in the same
+  // cycle it is the job's error, with the shard's mark in the status array
+  logic write_fail_first;
+
+  assign write_fail_first = write_fail_valid_i && !load_error &&
+      (state_q inside {StPointers, StCount, StRun});
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_fail_valid_i && state_q inside {StPointers, StCount, StRun} |=>
+      !settled_q || state_q == StStop)
+  else $error("ev_seq_job: write error in a running job did not stop it");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_fail_first |-> record_valid_o && record_code_o == ev_pkg::ShardWriteError &&
+      record_index_o == write_fail_index_i)
+  else $error("ev_seq_job: write error not marked in the status array");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_fail_first |=> !settled_q ||
+      status_q == ev_pkg::CplWriteError && error_index_q == $past(
+      write_fail_index_i
+  ))
+  else $error("ev_seq_job: write error not recorded with its shard");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       load_done_valid_i |-> !(state_q inside {StIdle, StDecode, StStart, StCount, StEnd}))
   else $error("ev_seq_job: load done outside a started job");

@@ -159,6 +159,8 @@ module ev_top #(
   write_cmd_t write;
   logic write_done_valid;
   write_done_t write_done;
+  logic write_fail_valid;
+  logic [ev_pkg::ShardIndexWidth-1:0] write_fail_index;
   logic status_valid;
   logic status_ready;
   status_beat_t status;
@@ -276,6 +278,8 @@ module ev_top #(
       .write_o(write),
       .write_done_valid_i(write_done_valid),
       .write_done_i(write_done),
+      .write_fail_valid_i(write_fail_valid),
+      .write_fail_index_i(write_fail_index),
       .status_valid_o(status_valid),
       .status_ready_i(status_ready),
       .status_o(status),
@@ -423,6 +427,8 @@ module ev_top #(
       .write_i(write),
       .write_done_valid_o(write_done_valid),
       .write_done_o(write_done),
+      .write_fail_valid_o(write_fail_valid),
+      .write_fail_index_o(write_fail_index),
       .beat_valid_i(beat_valid),
       .beat_ready_o(beat_ready),
       .beat_i(beat),
@@ -675,8 +681,8 @@ module ev_top #(
     unit_active[ev_pkg::GateTwid] = twid_req_valid;
     unit_active[ev_pkg::GateXform] = xform_busy || pass_valid;
     unit_active[ev_pkg::GateSeq] = !seq_idle || job_valid || job_abort || load_done_valid ||
-        write_done_valid || pass_done_valid || loc_done_valid || kes_done_valid ||
-        loc_pass_valid || kes_pass_valid || pbuf_req_valid;
+        write_done_valid || write_fail_valid || pass_done_valid || loc_done_valid ||
+        kes_done_valid || loc_pass_valid || kes_pass_valid || pbuf_req_valid;
     unit_active[ev_pkg::GateLoc] = loc_busy || loc_cmd_valid || loc_coef_valid ||
         scale_req_valid || forney_req_valid || loc_buf_req_valid;
     unit_active[ev_pkg::GateKes] = kes_busy || kes_cmd_valid || kes_coef_valid ||
@@ -792,7 +798,7 @@ module ev_top #(
       ptr_rsp_valid || m_axi_rsp_i.b_valid || job_start || job_stop |-> gate_en[ev_pkg::GateWdma])
   else $error("ev_top: a valid reaches ev_wdma with its clock gated");
   wdma_gated_out_a : assert property (@(posedge clk_i) disable iff (!rst_n)
-      (cpl_rsp_valid && cpl_rsp_ready) || write_done_valid ||
+      (cpl_rsp_valid && cpl_rsp_ready) || write_done_valid || write_fail_valid ||
       (spad_rd_req_valid && spad_rd_req_ready) || (ptr_req_valid && ptr_req_ready) ||
       (m_axi_req_o.aw_valid && m_axi_rsp_i.aw_ready) ||
       (m_axi_req_o.w_valid && m_axi_rsp_i.w_ready) ||
@@ -819,9 +825,9 @@ module ev_top #(
   else $error("ev_top: an ev_xform output moves with its clock gated");
 
   seq_gated_in_a : assert property (@(posedge clk_i) disable iff (!rst_n)
-      job_valid || job_abort || load_done_valid || write_done_valid || pass_done_valid ||
-      pbuf_req_valid || loc_pass_valid || kes_pass_valid || loc_done_valid || kes_done_valid
-      |-> gate_en[ev_pkg::GateSeq])
+      job_valid || job_abort || load_done_valid || write_done_valid || write_fail_valid ||
+      pass_done_valid || pbuf_req_valid || loc_pass_valid || kes_pass_valid || loc_done_valid ||
+      kes_done_valid |-> gate_en[ev_pkg::GateSeq])
   else $error("ev_top: a valid reaches ev_seq with its clock gated");
   seq_gated_out_a : assert property (@(posedge clk_i) disable iff (!rst_n)
       (job_end_valid && job_end_ready) || (load_valid && load_ready) ||

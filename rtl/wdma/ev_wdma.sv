@@ -5,7 +5,9 @@
 // realigned into consecutive lines and written as one burst per 4 KiB page. A lone
 // beat becomes one burst of one or two lines. Every burst has its own ID, so up to 32
 // writes are in flight. B responses count down their command, which ends in command
-// order once its last row beat has been issued and every B has returned.
+// order once its last row beat has been issued and every B has returned. The first
+// shard-write error of a job cancels its shard commands at once, as a stop does, and
+// is reported on its own without waiting for its command to end.
 module ev_wdma #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
     parameter type axi_req_t = ev_pkg::axi_req_t,
@@ -41,6 +43,10 @@ module ev_wdma #(
     input  write_cmd_t  write_i,
     output logic        write_done_valid_o,
     output write_done_t write_done_o,
+
+    // First shard-write error of the job
+    output logic                               write_fail_valid_o,
+    output logic [ev_pkg::ShardIndexWidth-1:0] write_fail_index_o,
 
     // Row beats from ev_xform
     input  logic      beat_valid_i,
@@ -478,6 +484,34 @@ module ev_wdma #(
     cpl_rsp_o.error = record_error_q;
   end
 
+  // First shard-write error of the job. It is taken when its B is counted, a cycle after
+  // the port, and cancels the shard commands as job_stop_i does. A job start in that
+  // cycle wins, because the B came before the start and belongs to the job before.
+  logic fail_q;
+  logic fail_take;
+  logic fail_valid_q;
+  logic [IndexWidth-1:0] fail_index_q;
+  logic halt;
+
+  assign fail_take = b_valid_q && b_error_q && (b_ctx.kind == ItemShard) && !fail_q && !job_start_i;
+  assign halt = job_stop_i || fail_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_q <= 1'b0;
+      fail_valid_q <= 1'b0;
+      fail_index_q <= ev_pkg::NoShard;
+    end else begin
+      if (job_start_i) fail_q <= 1'b0;
+      else if (fail_take) fail_q <= 1'b1;
+      fail_valid_q <= fail_take;
+      if (fail_take) fail_index_q <= b_ctx.list_index;
+    end
+  end
+
+  assign write_fail_valid_o = fail_valid_q;
+  assign write_fail_index_o = fail_index_q;
+
   // Stop and job start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -485,7 +519,7 @@ module ev_wdma #(
       data_written_q <= 1'b0;
     end else begin
       if (job_start_i) discard_q <= 1'b0;
-      else if (job_stop_i) discard_q <= 1'b1;
+      else if (halt) discard_q <= 1'b1;
       if (job_start_i) data_written_q <= 1'b0;
       else if (aw_event_valid && aw_event.kind == ItemShard) data_written_q <= 1'b1;
     end
@@ -531,7 +565,8 @@ module ev_wdma #(
         if (alloc && alloc_ptr_q == index) begin
           valid_q[slot] <= 1'b1;
           queued_q[slot] <= 1'b1;
-          cancelled_q[slot] <= job_stop_i && (write_i.kind != ev_pkg::WriteStatus);
+          cancelled_q[slot] <= (halt || (fail_q && !job_start_i)) &&
+              (write_i.kind != ev_pkg::WriteStatus);
           walk_done_q[slot] <= 1'b0;
           error_q[slot] <= 1'b0;
           error_index_q[slot] <= ev_pkg::NoShard;
@@ -542,7 +577,7 @@ module ev_wdma #(
         end else begin
           if (take_valid && take_slot == index) queued_q[slot] <= 1'b0;
           if (item_done_valid && item_done_slot == index) walk_done_q[slot] <= 1'b1;
-          if (job_stop_i && valid_q[slot] && cmd_q[slot].kind != ev_pkg::WriteStatus) begin
+          if (halt && valid_q[slot] && cmd_q[slot].kind != ev_pkg::WriteStatus) begin
             cancelled_q[slot] <= 1'b1;
           end
           if (b_for_slot && b_ctx.slot == index && b_error_q && !error_q[slot]) begin
@@ -562,8 +597,8 @@ module ev_wdma #(
     write_done_o.error = error_q[head];
     write_done_o.error_index = error_index_q[head];
   end
-  // A command that retires in the cycle of a stop has had all of its B responses, so its
-  // write_done still leaves
+  // A command that retires in the cycle of a stop or of an error has had all of its B
+  // responses, so its write_done still leaves
   assign write_done_valid_o = retire && !cancelled_q[head];
 
   assign idle_o = active_q && (valid_q == '0) && !front_busy && !addr_busy_q && !issue_busy_q &&
@@ -622,6 +657,19 @@ module ev_wdma #(
       cancelled_q
   )) == '0)
   else $error("ev_wdma: burst of a cancelled command started");
+
+  // The last shard burst of a failed job starts in the cycle of write_fail_valid_o, two
+  // cycles after the error B at the port
+  a_no_aw_after_fail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_event_valid && aw_event.kind == ItemShard |-> !$past(
+      fail_q && !job_start_i
+  ))
+  else $error("ev_wdma: shard burst started after the job's write error");
+
+  a_fail_not_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_fail_valid_o |-> !idle_o)
+  else $error("ev_wdma: write_fail while idle");
 
   for (genvar slot = 0; slot < CmdSlots; slot++) begin : g_count_check
     a_count_no_wrap :

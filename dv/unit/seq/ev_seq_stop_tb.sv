@@ -122,6 +122,8 @@ module ev_seq_stop_tb;
       .write_o(write_cmd),
       .write_done_valid_i(1'b0),
       .write_done_i('0),
+      .write_fail_valid_i(1'b0),
+      .write_fail_index_i('0),
       .status_valid_o(status_valid),
       .status_ready_i(1'b1),
       .status_o(status_beat),

@@ -43,6 +43,8 @@ module ev_seq_tb;
   write_cmd_t write_cmd;
   logic write_done_valid;
   write_done_t write_done;
+  logic write_fail_valid;
+  logic [ev_pkg::ShardIndexWidth-1:0] write_fail_index;
   logic status_valid;
   logic status_ready;
   status_beat_t status_beat;
@@ -128,6 +130,8 @@ module ev_seq_tb;
       .write_o(write_cmd),
       .write_done_valid_i(write_done_valid),
       .write_done_i(write_done),
+      .write_fail_valid_i(write_fail_valid),
+      .write_fail_index_i(write_fail_index),
       .status_valid_o(status_valid),
       .status_ready_i(status_ready),
       .status_o(status_beat),

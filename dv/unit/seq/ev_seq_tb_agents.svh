@@ -342,6 +342,16 @@ class ev_seq_tb_wdma;
   write_entry_t pending[$];
   bit discard_beats;
   bit data_written;
+
+  // Fail event of a job whose write error comes as ev_wdma's event: its B is due at
+  // fail_due, and from the event until the next job start every data command is
+  // cancelled as a stop cancels it
+  bit fail_armed;
+  longint unsigned fail_due;
+  logic [15:0] fail_index_q;
+  bit failed;
+  longint unsigned fail_cycle;
+
   int unsigned ready_percent;
   int unsigned status_ready_percent;
   int unsigned latency_min;
@@ -359,7 +369,17 @@ class ev_seq_tb_wdma;
   function void clear();
     pending.delete();
     discard_beats = 0;
-    data_written  = 0;
+    data_written = 0;
+    fail_armed = 0;
+    failed = 0;
+  endfunction
+
+  // Data commands go, the status array stays
+  function void cancel_data();
+    write_entry_t kept[$];
+    foreach (pending[i]) if (pending[i].cmd.kind == ev_pkg::WriteStatus) kept.push_back(pending[i]);
+    pending = kept;
+    discard_beats = 1;
   endfunction
 
   function void finish(int index);
@@ -393,6 +413,12 @@ class ev_seq_tb_wdma;
           entry.error_index = 16'(list_index);
         end
       end
+    end
+    if (job.write_fail_event && entry.error && !fail_armed && !failed) begin
+      fail_armed = 1;
+      fail_due = env.cycle + longint'($urandom_range(latency_max + 8, latency_min + 2)) +
+          longint'(job.write_fail_delay);
+      fail_index_q = entry.error_index;
     end
     pending.push_back(entry);
     if (cmd.kind == ev_pkg::WriteZeroRows) begin
@@ -462,19 +488,24 @@ class ev_seq_tb_wdma;
     if (write_done_valid) pending.pop_front();
     if (job_start) begin
       discard_beats = 0;
-      data_written  = 0;
+      data_written = 0;
+      failed = 0;
+      fail_armed = 0;
     end
     if (write_valid && write_ready) accept(write_cmd);
     if (status_valid && status_ready) take_status(status_beat);
 
-    // A stop cancels the data commands accepted so far and drops later row beats
-    if (job_stop) begin
-      write_entry_t kept[$];
-      foreach (pending[i])
-      if (pending[i].cmd.kind == ev_pkg::WriteStatus) kept.push_back(pending[i]);
-      pending = kept;
-      discard_beats = 1;
+    // The event cancels the data commands, one accepted in its cycle as well
+    if (write_fail_valid) begin
+      fail_armed = 0;
+      failed = 1;
+      fail_cycle = env.cycle;
+      data_written = 1;
     end
+    if (failed) cancel_data();
+
+    // A stop cancels the data commands accepted so far and drops later row beats
+    if (job_stop) cancel_data();
   endfunction
 
   function void drive();
@@ -482,7 +513,12 @@ class ev_seq_tb_wdma;
     status_ready = ($urandom_range(99) < status_ready_percent);
     write_done_valid = 0;
     write_done = '0;
-    if (pending.size() != 0 && pending[0].complete && pending[0].due <= env.cycle) begin
+    write_fail_valid = fail_armed && fail_due <= env.cycle;
+    write_fail_index = write_fail_valid ? fail_index_q : '0;
+    // A command whose error comes as the event never ends: it waits for the event
+    if (!write_fail_valid && pending.size() != 0 && pending[0].complete &&
+        pending[0].due <= env.cycle && !(pending[0].error && env.job.write_fail_event &&
+                                         pending[0].cmd.kind != ev_pkg::WriteStatus)) begin
       write_done_valid = 1;
       write_done.tag = pending[0].cmd.tag;
       write_done.error = pending[0].error;

@@ -29,6 +29,7 @@ class ev_seq_tb_env;
   int unsigned write_index;
   int unsigned starts;
   int unsigned stops;
+  longint unsigned stop_cycle;
   bit in_job;
 
   // Results of the last job
@@ -450,6 +451,7 @@ class ev_seq_tb_env;
     end
     if (job_stop) begin
       stops++;
+      stop_cycle = cycle;
       if (starts == 0) fail("job stop before the job start");
     end
     if (job_end_valid && !idle_models()) fail("job end while commands or passes are outstanding");

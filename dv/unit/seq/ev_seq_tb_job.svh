@@ -27,6 +27,9 @@ class ev_seq_tb_job;
   // Faults
   int read_error_index;
   int write_error_index;
+  // The write error comes as ev_wdma's fail event, not on the command's write_done
+  bit write_fail_event;
+  int unsigned write_fail_delay;
   bit pointer_error;
   bit pointer_error_late;
   bit status_write_error;
@@ -50,6 +53,8 @@ class ev_seq_tb_job;
     ring_index = $urandom_range(255);
     read_error_index = -1;
     write_error_index = -1;
+    write_fail_event = 1'b0;
+    write_fail_delay = 0;
     pointer_error = 1'b0;
     pointer_error_late = 1'b0;
     status_write_error = 1'b0;

@@ -25,6 +25,8 @@ class ev_seq_tb_tests;
     write_ready = 1'b0;
     write_done_valid = 1'b0;
     write_done = '0;
+    write_fail_valid = 1'b0;
+    write_fail_index = '0;
     status_ready = 1'b0;
     wdma_idle = 1'b1;
     wdma_data_written = 1'b0;
@@ -233,6 +235,36 @@ class ev_seq_tb_tests;
     run_encode(40, 3, 200);
   endtask
 
+  // ev_wdma's fail event is the job's write error: WRITE_ERROR with the shard's index, its
+  // mark in the status array, the stop, and no write_done for the failing command. The
+  // last job writes many small parity shards, as a long write-out would.
+  task automatic write_fail();
+    ev_seq_tb_job job;
+    longint unsigned worst = 0;
+    for (int unsigned i = 0; i < 9; i++) begin
+      if (i == 8) begin
+        int unsigned n = MaxN < 1024 ? MaxN : 1024;
+        job = encode(n, ev_seq_tb_plan::lg2(n) - 1, 4);
+      end else begin
+        job = encode(40, 3, 2 * Cfg.pbuf_symbols / 4 + 34, (i == 3) ? 100 : 0);
+      end
+      job.write_error_index = job.k() + $urandom_range(job.t() - 1);
+      job.write_fail_event  = 1;
+      if (i % 2 == 1) job.write_fail_delay = $urandom_range(6000, 100);
+      job.status_en = (i != 5);
+      env.run_job(job, 1_000_000);
+      if (!env.wdma.failed) begin
+        env.fail($sformatf("%s: no fail event sent", job.name));
+      end else if (env.stops != 1 || env.stop_cycle < env.wdma.fail_cycle) begin
+        env.fail($sformatf("%s: no stop after the fail event", job.name));
+      end else if (env.stop_cycle - env.wdma.fail_cycle > worst) begin
+        worst = env.stop_cycle - env.wdma.fail_cycle;
+      end
+    end
+    $display("ev_seq_tb: write_fail: job_stop_o at most %0d cycles after the fail event", worst);
+    run_encode(40, 3, 200);
+  endtask
+
   task automatic abort();
     ev_seq_tb_job job;
     for (int unsigned i = 0; i < 12; i++) begin
@@ -300,6 +332,7 @@ class ev_seq_tb_tests;
       "random": random_jobs(16);
       "invalid": invalid();
       "errors": errors();
+      "write_fail": write_fail();
       "abort": abort();
       "reset": reset_mid();
       "perf": perf();

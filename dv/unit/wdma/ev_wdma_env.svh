@@ -103,6 +103,21 @@ class ev_wdma_env;
   bit allow_status_after_stop = 1;
   string test_name = "rows";
 
+  // Shard-write errors as seen at the port: the first error B of the job, the fail event
+  // that must name its shard, and the shard bursts that start after it. The host interface
+  // allows no new burst more than FailAwLimit cycles after the error response.
+  localparam int unsigned FailAwLimit = 16;
+  longint unsigned aw_addr_of_id[int unsigned];
+  bit fail_b_seen;
+  longint unsigned fail_b_cycle;
+  int fail_b_index;
+  bit fail_seen;
+  longint unsigned fail_cycle;
+  int unsigned fail_aws;
+  longint unsigned fail_last_aw;
+  bit fail_late_reported;
+  int fail_expected_index = -1;
+
   function new(ev_wdma_vif_t vif, virtual ev_axi_if axi, virtual ev_tb_ctrl_if ctrl);
     this.vif = vif;
     this.axi = axi;
@@ -144,6 +159,7 @@ class ev_wdma_env;
       ptr_loop();
       cpl_loop();
       aw_watch();
+      fail_watch();
     join_none
   endtask
 
@@ -253,8 +269,13 @@ class ev_wdma_env;
     job = value;
     bytes_seen.clear();
     drive_edge();
-    vif.job_ctx   = value.ctx();
+    vif.job_ctx = value.ctx();
     vif.job_start = 1;
+    fail_b_seen = 0;
+    fail_seen = 0;
+    fail_aws = 0;
+    fail_late_reported = 0;
+    fail_expected_index = -1;
     drive_edge();
     vif.job_start = 0;
   endtask
@@ -381,6 +402,10 @@ class ev_wdma_env;
     vif.write = cmd;
     bound = queue_limit();
     since = ctrl.cycle;
+    if (fail_seen && cmd.kind != ev_pkg::WriteStatus) begin
+      write.cancelled = 1;
+      write.cancel_cycle = ctrl.cycle;
+    end
     pending.push_back(write);
     forever begin
       #(SampleDelay - DriveDelay);
@@ -463,6 +488,7 @@ class ev_wdma_env;
                          axi.req.w_valid
                          ));
       end
+      if (vif.write_fail_valid) take_fail();
       if (!vif.write_done_valid) continue;
       // The oldest command may end in the cycle of the stop, all of its writes answered
       if (pending.size() != 0 && pending[0].cancelled && pending[0].cancel_cycle == ctrl.cycle) begin
@@ -718,6 +744,96 @@ class ev_wdma_env;
       held = axi.req.aw_valid && !axi.rsp.aw_ready;
     end
   endtask
+
+  // The fail event: once per job, after an error B of a shard write, naming its shard.
+  // Every data command still pending is cancelled with it. The cancel cycle is set before
+  // the event, because no command may end in the cycle of the event.
+  function void take_fail();
+    if (fail_seen) ev_tb_log::error(name, "second write_fail in one job");
+    if (!fail_b_seen) begin
+      ev_tb_log::error(name, $sformatf(
+                       "write_fail for shard %0d with no shard-write error", vif.write_fail_index));
+    end else if (vif.write_fail_index != fail_b_index) begin
+      ev_tb_log::error(name, $sformatf(
+                       "write_fail names shard %0d, the first error B was for shard %0d",
+                       vif.write_fail_index,
+                       fail_b_index
+                       ));
+    end
+    if (fail_expected_index >= 0 && int'(vif.write_fail_index) != fail_expected_index) begin
+      ev_tb_log::error(
+          name, $sformatf(
+          "write_fail names shard %0d, expected %0d", vif.write_fail_index, fail_expected_index));
+    end
+    fail_seen  = 1;
+    fail_cycle = ctrl.cycle;
+    foreach (pending[i]) begin
+      if (pending[i].cmd.kind != ev_pkg::WriteStatus && !pending[i].cancelled) begin
+        pending[i].cancelled = 1;
+        pending[i].cancel_cycle = ctrl.cycle - 1;
+      end
+    end
+  endfunction
+
+  // List index of the shard that holds a line of the job
+  function int shard_of_line(longint unsigned line);
+    if (job == null) return -1;
+    for (int unsigned index = 0; index < job.n; index++) begin
+      longint unsigned first = job.shard_addr(index) >> 6;
+      longint unsigned last = (job.shard_addr(index) + job.shard_bytes - 1) >> 6;
+      if (line >= first && line <= last) return index;
+    end
+    return -1;
+  endfunction
+
+  // Shard bursts presented after the first error B, the B itself and the event's delay
+  protected task fail_watch();
+    bit held = 0;
+    forever begin
+      bit shard_aw;
+      bit error_b;
+      @(posedge vif.clk_i);
+      #(SampleDelay);
+      if (!vif.rst_ni) begin
+        held = 0;
+        aw_addr_of_id.delete();
+        continue;
+      end
+      shard_aw = axi.req.aw_valid && !held && data_window(axi.req.aw.addr);
+      if (shard_aw && fail_b_seen) begin
+        fail_aws++;
+        fail_last_aw = ctrl.cycle - fail_b_cycle;
+        if (fail_last_aw > FailAwLimit) begin
+          ev_tb_log::error(
+              name, $sformatf(
+              "shard AW %0h presented %0d cycles after the error B", axi.req.aw.addr, fail_last_aw
+              ));
+        end
+      end
+      held = axi.req.aw_valid && !axi.rsp.aw_ready;
+      if (axi.req.aw_valid && axi.rsp.aw_ready)
+        aw_addr_of_id[int'(axi.req.aw.id)] = axi.req.aw.addr;
+
+      error_b = axi.rsp.b_valid && axi.req.b_ready && axi.rsp.b.resp[1] &&
+          aw_addr_of_id.exists(int'(axi.rsp.b.id));
+      if (error_b && !fail_b_seen && data_window(aw_addr_of_id[int'(axi.rsp.b.id)])) begin
+        fail_b_seen  = 1;
+        fail_b_cycle = ctrl.cycle;
+        fail_b_index = shard_of_line(aw_addr_of_id[int'(axi.rsp.b.id)] >> 6);
+        fail_last_aw = 0;
+      end
+      if (fail_b_seen && !fail_seen && !fail_late_reported &&
+          ctrl.cycle > fail_b_cycle + FailAwLimit) begin
+        ev_tb_log::error(name, $sformatf(
+                         "no write_fail within %0d cycles of the error B", FailAwLimit));
+        fail_late_reported = 1;
+      end
+    end
+  endtask
+
+  function bit data_window(longint unsigned addr);
+    return !status_window(addr) && !cpl_window(addr);
+  endfunction
 
   function bit status_window(longint unsigned addr);
     return job != null && addr + 64 > job.status_addr && addr < job.status_addr + job.n;

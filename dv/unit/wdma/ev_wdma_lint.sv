@@ -44,7 +44,10 @@ module ev_wdma_lint
     input  logic                    job_start_i,
     input  logic                    job_stop_i,
     output logic                    data_written_o,
-    output logic                    idle_o
+    output logic                    idle_o,
+
+    output logic        write_fail_valid_o,
+    output logic [15:0] write_fail_index_o
 );
   ev_wdma #(
       .XformRunBeats(XformRunBeats),
@@ -65,6 +68,8 @@ module ev_wdma_lint
       .write_i            (write_i),
       .write_done_valid_o (write_done_valid_o),
       .write_done_o       (write_done_o),
+      .write_fail_valid_o (write_fail_valid_o),
+      .write_fail_index_o (write_fail_index_o),
       .beat_valid_i       (beat_valid_i),
       .beat_ready_o       (beat_ready_o),
       .beat_i             (beat_i),

@@ -230,12 +230,14 @@ class ev_wdma_tests;
     env.wait_idle();
   endtask
 
-  // Write errors on a shard, on the status array and on completion records
+  // Write errors on a shard, on the status array and on completion records. The shard
+  // error cancels both data commands, and the status array is still written.
   task test_errors();
     ev_dma_job   job = env.make_job(32, 3, 1024, 0);
     int unsigned bad_position = 6;
     int unsigned bad_index = job.list_index(bad_position);
     env.start_job(job);
+    env.fail_expected_index = bad_index;
     env.mem.add_error_range(job.shard_addr(bad_index) + 130, 2, 0, 1, ev_pkg::AxiRespSlverr);
     env.mem.add_error_range(job.shard_addr(bad_index) + SymBytes * 350, 2, 0, 1,
                             ev_pkg::AxiRespSlverr);
@@ -248,6 +250,7 @@ class ev_wdma_tests;
         ev_pkg::WriteZeroRows, ev_pkg::WriteSrcXform, 0, 8, 0, job.t, 0, 256, 256, 0, next_tag()),
         1, bad_index);
     env.wait_writes();
+    if (!env.fail_seen) ev_tb_log::error(name, "no write_fail for the shard error");
     env.mem.clear_error_ranges();
     env.mem.add_error_range(job.status_addr + 3, 1, 0, 1, ev_pkg::AxiRespDecerr);
     env.send_write(
@@ -255,6 +258,8 @@ class ev_wdma_tests;
         ev_pkg::WriteStatus, ev_pkg::WriteSrcXform, 0, 0, 0, job.n, 0, 0, 0, 0, next_tag()), 1,
         16'hFFFF);
     env.wait_writes();
+    env.wait_beats();
+    env.wait_idle();
     env.mem.clear_error_ranges();
     env.mem.add_error_range(env.cpl_base + 64, 64, 0, 1, ev_pkg::AxiRespSlverr);
     env.cpl_enable = 1;
@@ -265,6 +270,126 @@ class ev_wdma_tests;
     env.wait_idle();
     env.mem.clear_error_ranges();
     if (env.cpl_checked < 4) ev_tb_log::error(name, "too few completion writes were checked");
+  endtask
+
+  // A shard-write error stops the write-out. Rounds 0 to 3 write every parity shard of a
+  // job as single-beat bursts, 2-byte shards each in a block of its own, and either every
+  // parity shard or one of them answers with an error. Rounds 4 to 7 write three long
+  // tiles with an error on one shard in the second, and send a fourth tile after the
+  // fail event, which must be cancelled at once. Every round checks that no shard AW is
+  // presented more than 16 cycles after the first error B, that the event names the
+  // shard of that B, that every started burst sends all of its beats and that every B is
+  // collected before idle_o.
+  task test_write_fail();
+    int unsigned max_n = 1 << Cfg.lg_n_max;
+    int unsigned n = max_n < 2048 ? max_n : 2048;
+    longint unsigned worst = 0;
+    for (int unsigned round = 0; round < 8; round++) begin
+      bit long_run = (round >= 4);
+      ev_dma_job job;
+      int unsigned shard_cols;
+      int unsigned bad_position;
+      longint unsigned aw_beats = env.bytes_seen.aw_beats;
+      longint unsigned w_beats = env.mem.write_beats;
+      longint unsigned aw_count = env.bytes_seen.aw_count;
+      longint unsigned since;
+      if (long_run) job = env.make_job(64, 4, 4096, round % 2);
+      else job = env.make_job(n, $clog2(n) - 1, 2, 1);
+      shard_cols   = job.shard_bytes / SymBytes;
+      bad_position = $urandom_range(job.t - 1, 0);
+      if (round % 2 == 0) env.mem.set_far();
+      else env.mem.set_fast();
+      env.mem.set_backpressure(round % 3 == 0 ? 60 : 100);
+      env.start_job(job);
+      if (long_run) begin
+        env.mem.add_error_range(job.shard_addr(job.list_index(bad_position)) + 700, 2, 0, 1,
+                                ev_pkg::AxiRespSlverr);
+        env.fail_expected_index = job.list_index(bad_position);
+      end else if (round % 2 == 0) begin
+        for (int unsigned position = 0; position < job.t; position++) begin
+          env.mem.add_error_range(job.shard_addr(job.list_index(position)), job.shard_bytes, 0, 1,
+                                  position % 2 ? ev_pkg::AxiRespDecerr : ev_pkg::AxiRespSlverr);
+        end
+      end else begin
+        env.mem.add_error_range(job.shard_addr(job.list_index(bad_position)), job.shard_bytes, 0, 1,
+                                ev_pkg::AxiRespDecerr);
+        env.fail_expected_index = job.list_index(bad_position);
+      end
+
+      if (long_run) begin
+        for (int unsigned i = 0; i < 3; i++) begin
+          env.send_write(env.rows_cmd(
+                         ev_pkg::WriteRows,
+                         ev_pkg::WriteSrcXform,
+                         0,
+                         8,
+                         0,
+                         job.t,
+                         0,
+                         256 * i,
+                         256,
+                         0,
+                         next_tag()
+                         ));
+        end
+      end else begin
+        env.send_write(env.rows_cmd(
+                       ev_pkg::WriteRows,
+                       ev_pkg::WriteSrcXform,
+                       0,
+                       random_lg_cols(),
+                       0,
+                       job.t,
+                       0,
+                       0,
+                       shard_cols,
+                       0,
+                       next_tag()
+                       ));
+      end
+
+      // The event, then what ev_seq sends after it
+      since = env.ctrl.cycle;
+      while (!env.fail_seen) begin
+        env.wait_cycles(1);
+        env.watchdog("write_fail", since, env.queue_limit());
+      end
+      if (long_run) begin
+        env.send_write(
+            env.rows_cmd(
+            ev_pkg::WriteRows, ev_pkg::WriteSrcXform, 0, 8, 0, job.t, 0, 768, 256, 0, next_tag()));
+      end
+      env.send_write(
+          env.rows_cmd(
+          ev_pkg::WriteStatus, ev_pkg::WriteSrcXform, 0, 0, 0, job.n, 0, 0, 0, 0, next_tag()));
+      env.wait_writes();
+      env.wait_beats();
+      env.wait_idle();
+      if (env.bytes_seen.aw_beats - aw_beats != env.mem.write_beats - w_beats) begin
+        ev_tb_log::error(name, $sformatf(
+                         "round %0d: %0d beats in AWs, %0d W beats sent",
+                         round,
+                         env.bytes_seen.aw_beats - aw_beats,
+                         env.mem.write_beats - w_beats
+                         ));
+      end
+      $display(
+          "write_fail: round %0d: %0d bursts, error B on shard %0d, event +%0d, %0d shard AWs after the B, the last +%0d",
+          round, env.bytes_seen.aw_count - aw_count, env.fail_b_index,
+          env.fail_cycle - env.fail_b_cycle, env.fail_aws, env.fail_last_aw);
+      if (env.fail_aws != 0 && env.fail_last_aw > worst) worst = env.fail_last_aw;
+      env.mem.clear_error_ranges();
+    end
+    $display("write_fail: last shard AW at most %0d cycles after the error B", worst);
+
+    // A clean job after the errors
+    begin
+      ev_dma_job job = env.make_job(32, 3, 1024, 0);
+      env.mem.set_fast();
+      env.start_job(job);
+      parity_tiles(job, 7, 0);
+      env.wait_idle();
+    end
   endtask
 
   // Stop in mid-write: started bursts finish, ev_xform beats keep flowing, status still runs
@@ -516,6 +641,7 @@ class ev_wdma_tests;
       "rate": test_rate();
       "decode": test_decode();
       "stop_burst": test_stop_burst();
+      "write_fail": test_write_fail();
       default: ev_tb_log::error(name, $sformatf("unknown test %s", test_name));
     endcase
   endtask

@@ -11,6 +11,8 @@ interface ev_wdma_unit_if (
   write_cmd_t write;
   logic write_done_valid;
   write_done_t write_done;
+  logic write_fail_valid;
+  logic [ev_pkg::ShardIndexWidth-1:0] write_fail_index;
 
   logic beat_valid;
   logic beat_ready;

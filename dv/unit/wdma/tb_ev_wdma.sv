@@ -44,6 +44,8 @@ module tb_ev_wdma;
       .write_i            (unit_if.write),
       .write_done_valid_o (unit_if.write_done_valid),
       .write_done_o       (unit_if.write_done),
+      .write_fail_valid_o (unit_if.write_fail_valid),
+      .write_fail_index_o (unit_if.write_fail_index),
       .beat_valid_i       (unit_if.beat_valid),
       .beat_ready_o       (unit_if.beat_ready),
       .beat_i             (unit_if.beat),
