@@ -1,4 +1,4 @@
-// ev_wdma with every input free and the stop checks at its ports
+// ev_wdma with every input free, and the stop, record and shard-error checks at its ports
 
 module ev_wdma_formal
   import ev_dma_tb_pkg::*;
@@ -58,6 +58,9 @@ module ev_wdma_formal
     status.bytes = '0;
   end
 
+  logic        write_fail_valid;
+  logic [15:0] write_fail_index;
+
   // Read apart from this file with the unit's own assertions left out
   ev_wdma_lint u_wdma (
       .clk_i              (clk_i),
@@ -69,6 +72,8 @@ module ev_wdma_formal
       .write_i            (write_i),
       .write_done_valid_o (write_done_valid),
       .write_done_o       (write_done),
+      .write_fail_valid_o (write_fail_valid),
+      .write_fail_index_o (write_fail_index),
       .beat_valid_i       (beat_valid_i),
       .beat_ready_o       (beat_ready),
       .beat_i             (beat),
@@ -100,11 +105,11 @@ module ev_wdma_formal
   );
 
 `ifdef FORMAL
-  // Data below 2^62 and records above 2^63, so that the checks can tell a record's
-  // write from a data write by its address
+  // Shards below 2^61, the status array between 2^62 and 2^62 + 2^61 and records above
+  // 2^63, so that the checks can tell the three kinds of write apart by address
   always_comb begin
-    assume (ptr_rsp_i.addr[ev_pkg::HostAddrWidth-1-:2] == '0);
-    assume (job_ctx_i.status_addr[ev_pkg::HostAddrWidth-1-:2] == '0);
+    assume (ptr_rsp_i.addr[ev_pkg::HostAddrWidth-1-:3] == '0);
+    assume (job_ctx_i.status_addr[ev_pkg::HostAddrWidth-1-:3] == 3'b010);
     assume (cpl_req_i.addr[ev_pkg::HostAddrWidth-1]);
   end
 `endif
@@ -136,6 +141,21 @@ module ev_wdma_formal
       .b_valid_i      (m_axi_rsp_i.b_valid),
       .b_ready_o      (m_axi_req.b_ready),
       .b_id_i         (m_axi_rsp_i.b.id)
+  );
+
+  ev_wdma_fail_props u_fail_props (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_start_i       (job_start_i),
+      .write_fail_valid_o(write_fail_valid),
+      .aw_valid_o        (m_axi_req.aw_valid),
+      .aw_ready_i        (m_axi_rsp_i.aw_ready),
+      .aw_id_o           (m_axi_req.aw.id),
+      .aw_shard_i        (m_axi_req.aw.addr[ev_pkg::HostAddrWidth-1-:2] == '0),
+      .b_valid_i         (m_axi_rsp_i.b_valid),
+      .b_ready_o         (m_axi_req.b_ready),
+      .b_id_i            (m_axi_rsp_i.b.id),
+      .b_error_i         (m_axi_rsp_i.b.resp[1])
   );
 
 endmodule

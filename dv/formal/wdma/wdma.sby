@@ -1,8 +1,9 @@
-# Stop and completion-record checks of ev_wdma at its ports, layout build, inputs free
+# Stop, completion-record and shard-error checks of ev_wdma at its ports, layout build, inputs free
 [tasks]
 prove
 bmc
 data
+fail
 cover
 
 [options]
@@ -11,6 +12,8 @@ bmc: mode bmc
 bmc: depth 20
 data: mode bmc
 data: depth 13
+fail: mode bmc
+fail: depth 20
 cover: mode cover
 cover: depth 20
 
@@ -18,6 +21,7 @@ cover: depth 20
 prove: abc pdr
 bmc: abc bmc3
 data: abc bmc3
+fail: abc bmc3
 cover: smtbmc yices
 
 [script]
@@ -28,10 +32,11 @@ read_slang --ignore-assertions -DSYNTHESIS -DEV_TB_CFG_LAYOUT -Irtl/pkg -Idv/uni
   dv/unit/rdma/ev_dma_tb_pkg.sv dv/unit/wdma/ev_wdma_lint.sv --top ev_wdma_lint
 read_slang -DFORMAL -DSYNTHESIS -DEV_TB_CFG_LAYOUT -Irtl/pkg -Idv/unit/rdma \
   rtl/pkg/ev_pkg.sv dv/unit/rdma/ev_dma_tb_pkg.sv dv/formal/wdma/ev_wdma_props.sv \
-  dv/formal/wdma/ev_wdma_formal.sv --top ev_wdma_formal
+  dv/formal/wdma/ev_wdma_fail_props.sv dv/formal/wdma/ev_wdma_formal.sv --top ev_wdma_formal
 prep -top ev_wdma_formal
-bmc: chformal -assert -remove c:*record_data_a
+bmc: chformal -assert -remove c:*record_data_a c:*fail_*_a
 data: chformal -assert -remove t:$check c:*record_data_a %d
+fail: chformal -assert -remove t:$check c:*fail_*_a %d
 
 [files]
 rtl/pkg rtl/pkg
