@@ -553,7 +553,15 @@ Errors, abort and drain
 
 A load or write done with its error bit set records the status (READ_ERROR or
 WRITE_ERROR) and the list index that ev_rdma or ev_wdma reports, unless a status is
-already recorded. The job then goes through ``STOP``. The loader, runner and pass
+already recorded. A shard-write error does not wait for its command's done. ev_wdma
+pulses ``write_fail_valid_i`` with the shard's list index two cycles after the error
+response, and ev_seq takes it exactly as it would take an error on a write done: the
+status becomes WRITE_ERROR with that index, the shard gets its WRITE_ERROR mark in the
+status array, and the next state is ``STOP``. The failing command and every data
+command after it are cancelled by ev_wdma itself, so no done comes for them. The error
+bit of a write done is still taken, which is how a status-array error is reported.
+Which error was first is decided by arrival, with a read error winning a tie. The job
+then goes through ``STOP``. The loader, runner and pass
 generator offer nothing new, a load or write command that is already offered
 waits for its ready (a valid never drops without a handshake), and then
 ``job_stop_o`` pulses, which cancels every command that the DMA units still hold.
@@ -780,6 +788,10 @@ Every struct type is a type parameter, filled by ev_top from
    * - ``write_done_valid_i``, ``write_done_i``
      - in
      - Write done from ev_wdma, one per command in order (``write_done_t``).
+   * - ``write_fail_valid_i``, ``write_fail_index_i``
+     - in
+     - First shard-write error of the job from ev_wdma, a one-cycle pulse with the
+       shard's list index (16 bits).
    * - ``status_valid_o``, ``status_ready_i``, ``status_o``
      - out
      - Status-array beats to ev_wdma (``status_beat_t``).
@@ -886,6 +898,9 @@ Each module ends with its concurrent assertions:
   DMA units idle, and the job end holds until taken;
 * a load done comes only inside a started job, and a write done only once data
   work has begun;
+* a write fail event in ``POINTERS``, ``COUNT`` or ``RUN`` leads to ``STOP`` in the
+  next cycle and, unless a read error comes in the same cycle, to WRITE_ERROR with
+  the event's index and the shard's WRITE_ERROR mark;
 * a recorded status index lies inside the stripe, and the status array is sent at
   most once per job.
 
@@ -907,7 +922,9 @@ every job with random contents, so a missed overwrite shows as wrong parity. A
 reference planner, written from this section, predicts every load, pass and write
 command of a job, and each command is compared with it as it is issued. The models
 add random ready backpressure and done latencies, inject read and write errors at
-chosen list indices, cancel commands on ``job_stop_o`` as the DMA units do, and check
+chosen list indices, report a write error either on the command's done or as ev_wdma's
+fail event, cancel commands on ``job_stop_o`` and on the fail event as the DMA units
+do, and check
 the ownership and ordering rules above at every command.
 
 The ev_xform model keeps ev_xform's pass handshake. Its ready is high only while no
@@ -947,6 +964,12 @@ default build only), with seed 1, from random initial state and with assertions 
        next load's done, data read errors at random shards (with and
        without STATUS_EN), and parity write errors, one in a tile with every chunk
        skipped, and status-array write errors after an OK and a READ_ERROR job.
+   * - ``write_fail``
+     - Parity write errors reported by the fail event, 2 to 48 cycles after the
+       failing command is taken or up to 6,000 cycles later, with and without
+       STATUS_EN, one in a tile with every chunk skipped, and one in an ENCODE of
+       1,024 shards (256 in the layout build) of 4 bytes. Each job must end as
+       WRITE_ERROR with the event's index and mark, after exactly one stop.
    * - ``abort``
      - Aborts from the first cycle of a job into its transforms.
    * - ``reset``
@@ -959,7 +982,7 @@ default build only), with seed 1, from random initial state and with assertions 
      - 4,000 random three-layer accesses to the parity buffer through its array
        port, reads checked after the read latency, and the read counter.
 
-``make test-seq`` runs these 17 and the stop test below.
+``make test-seq`` runs these 19 and the stop test below.
 
 The unit testbench does not reach the DELTA, VERIFY, RECOVER and REPAIR programs. Its
 ev_loc, ev_kes and ev_fix ports are tied off (commands always ready, no dones, no

@@ -18,8 +18,8 @@ Structure
      - Contents
    * - ``ev_wdma``
      - Unit top. Job context, the four command slots with their in-order
-       ``write_done``, the completion record register, B collection, the completion
-       response, ``data_written_o`` and ``idle_o``.
+       ``write_done``, the completion record register, B collection, the shard-write
+       fail event, the completion response, ``data_written_o`` and ``idle_o``.
    * - ``ev_wdma_front``
      - Command front end: the head command, intake of ev_xform beats and status
        beats through the skid register, the two pointer lookup stages, and the output
@@ -162,10 +162,32 @@ or generated-row command runs they wait. ev_seq sends the status array only afte
 passes have ended, so in the job flow no beat waits on it. Scratchpad reads that are out at the stop are waited for
 and their data dropped.
 
-A B response of SLVERR or DECERR sets ``error`` in the command's ``write_done``,
-with the list index of the shard of the first failing burst (0xFFFF for the status
-array). A completion-record error sets ``cpl_rsp_o.error``. The unit does not stop by
-itself. ev_seq stops the job and still writes the status array.
+A B response of SLVERR or DECERR on a shard write stops the job's write-out in the
+unit itself, without waiting for ev_seq. The B is counted against its command one
+cycle after the port, and in that cycle the unit takes it as the job's write error. It
+cancels every WriteRows and WriteZeroRows command as ``job_stop_i`` does, drops beats
+from ev_xform from then on, and one cycle later pulses ``write_fail_valid_o`` with the
+shard's list index on ``write_fail_index_o``. A data command accepted after the error
+and before the next ``job_start_i`` is cancelled as it is accepted. Only the first such
+error of a job is reported, and ``job_start_i`` clears it. An error B that reaches the
+port in the cycle before ``job_start_i`` belongs to the job before and is not taken.
+The cancel flags are registers, so an AW can still be loaded in the cycle in which the
+error is taken. The last shard burst of the job is therefore presented at most two
+cycles after the error B, in the cycle of ``write_fail_valid_o``. Everything else is as after a stop: bursts
+already started send all of their beats, every B is collected before ``idle_o``
+rises, and status-array commands run normally.
+
+As an example, take an ENCODE with 1,024 parity shards of 2 bytes, each in a 64-byte
+block of its own, so that the write-out is 1,024 single-beat bursts, and a memory that
+answers SLVERR to every one of them. After the first error B, a burst loaded in the
+cycle of the B and one loaded in the cycle after can still be presented, one and two
+cycles after the B, and none later. The unit goes idle once the bursts in flight have
+had their B responses.
+
+A status-array write with an error sets ``error`` in its ``write_done``, with the index
+0xFFFF, and gives no fail event. A shard command whose burst fails is cancelled and
+gives no ``write_done``. A completion-record error sets ``cpl_rsp_o.error``. In every
+case ev_seq decides the outcome and still writes the status array.
 
 ``data_written_o`` rises one cycle after the first AW of a WriteRows or WriteZeroRows
 command is presented, because it is set by the registered AW event, and stays high
@@ -275,6 +297,10 @@ every output of the three modules comes from registers or passes through one fir
        issue stage
      - Cancel flags of the slots. The stop no longer reaches the issue stage or
        ``write_done_valid_o`` directly.
+   * - B error and ID context to ``write_fail_valid_o``, ``write_fail_index_o`` and
+       the cancel flags
+     - Fail event and index registers in ``ev_wdma``. The context comes from the
+       context read register of ``ev_wdma_issue``.
 
 We checked the RTL for what is left with Yosys, cutting ``ev_wdma`` and
 ``ev_wdma_addr`` as the layout does and following every output back to the inputs with
@@ -387,6 +413,11 @@ Ports
    * - ``write_done_valid_o``, ``write_done_o``
      - out
      - One pulse per command not cancelled, in command order (``write_done_t``).
+   * - ``write_fail_valid_o``, ``write_fail_index_o``
+     - out
+     - First shard-write error of the job: a one-cycle pulse from a register, two
+       cycles after the error B, with the shard's list index (16 bits). Never raised
+       for a status-array or completion-record write.
    * - ``beat_valid_i``, ``beat_ready_o``, ``beat_i``
      - in, out, in
      - Row beats from ev_xform (``row_beat_t``).
@@ -445,7 +476,9 @@ Each module ends with its concurrent assertions. Together they check that:
   behind a full stage, and the two strobes of a row beat never share a byte;
 * a pointer response and scratchpad read data arrive only when a request waits
   for them;
-* no AW of a cancelled command is loaded after the cycle of the stop;
+* no AW of a cancelled command is loaded after the cycle of the stop, no shard AW is
+  loaded after the cycle of ``write_fail_valid_o``, and ``write_fail_valid_o`` never
+  rises while ``idle_o`` is high;
 * the count of every command slot stays in range and ``write_done`` never fires
   while ``idle_o`` is high.
 
@@ -465,3 +498,25 @@ answer. The unit test ``stop`` ends with four stops taken while data writes are 
 queued, with no status-array command after them and with completion records running.
 The test fails unless the checker's watch is seen to start and at least one record is
 answered after the acknowledgement.
+
+The formal harness adds a checker of the shard-write error (``ev_wdma_fail_props``),
+again at the ports only. It tells shard, status-array and record writes apart by
+address, as the harness places them in three separate ranges, and checks that no new
+shard AW is presented more than two cycles after the first shard-write error B of a
+job, and that ``write_fail_valid_o`` is high exactly two cycles after that B and at no
+other time. It runs as the task ``fail`` (abc bmc3, 20 cycles), apart from the stop
+checks. The bound is short for this check: the first error B can come at step 15, and
+the cover task sees the fail event at step 17. It still catches the cancel logic
+without the error (the stop alone cancelling), which fails at step 18. A deeper run was
+not practical, because each further step takes several times as long as the one
+before (step 20 alone took about 200 s of process time).
+
+The unit test ``write_fail`` takes eight jobs. Four write every parity shard of
+(2048, 1024) as single-beat bursts (256 shards at m = 8 and in the layout build),
+with an error on every parity shard or on one of them. The other four write three
+tiles of 4 KiB shards with an error on one shard in the middle, and send a fourth tile
+after the fail event, which must be cancelled at once. The testbench watches the port: no shard
+AW may be presented more than 16 cycles after the first error B (the limit of the host
+interface), the event must name the shard of that B, every started burst must send as
+many beats as its AW gives, and every B must be in before ``idle_o``. In the m16 build
+the last shard AW came at most two cycles after the error B.
