@@ -2354,10 +2354,20 @@ Known failures
 --------------
 
 A test that fails on the design as it stands is listed in
-``dv/tb/known_failures.txt``, one line per test with its reason. It still runs and
-prints its failure, but does not fail ``make test``. A listed test that passes
-fails ``make test``, so the list stays true. Every line also goes into the
-known-issues list.
+``dv/tb/known_failures.txt`` together with the failure it is expected to show. A line
+holds the test's name, a space and an extended regular expression that must match the
+whole of the one ERROR line of the failing run (the first line of the file gives the
+format). The reason for each line goes into the known-issues list.
+
+A listed test still runs, and its target passes only when the run fails in exactly the
+listed way: exit status 1 from the testbench's own FAIL line for one error, one ERROR
+line that matches the pattern, and no other ERROR, FAIL, ``%Error`` or ``%Fatal`` line.
+A second error, an assertion, a time-out or a crash fails the target, and its message
+names the first line or exit status that differs. A listed test that passes fails the
+target too, so the list stays true. A listed top-level test runs without coverage,
+because a run that stops on its FAIL line writes no coverage data. ``sweep`` and
+``sweep-ci`` apply the same rule to the log of each listed run. The ev_csr unit tests
+(``csr-test-*``) read the list by name only.
 
 Not covered yet
 ---------------

@@ -126,14 +126,53 @@ $(TB_DIR)/top/tb_top $(TB_DIR)/perf/tb_top: $(TB_PKG_SRC) $(TB_IF_SRC) $(TB_SWEE
 
 # Run of one test on binary $(1). Each test prints its own PASS line and its
 # measured figures; a crash, a time-out or a missing line fails. A test named in
-# the known-failures list (name, then the reason) still runs and prints its
-# failure without failing the target, and fails it if it passes, so that the
-# list stays true.
+# the known-failures list still runs, and passes the target only when it fails in
+# exactly the listed way. It fails the target if it passes, so that the list stays true.
 TB_KNOWN_FAILURES = dv/tb/known_failures.txt
 # A failing run stops before Verilator writes its coverage, which would leave an empty
 # file that the coverage report rejects, so a listed test runs without coverage
-TB_KNOWN_FAILING := $(shell sed -n 's/^\([a-z0-9_]*\).*/\1/p' $(TB_KNOWN_FAILURES))
+TB_KNOWN_FAILING := $(shell sed -n 's/^\([a-z0-9_-]*\) .*/\1/p' $(TB_KNOWN_FAILURES))
 $(addprefix tb-test-,$(TB_KNOWN_FAILING)): COV_RUN_FLAGS =
+
+# Sets stray to the way a listed run differs from its line in the list, or to nothing
+# when it failed exactly as listed: $(1) log, $(2) name in the list, $(3) exit status,
+# $(4) test. The run must end on the testbench's own FAIL line for one error (a $fatal
+# of tb_top, exit status 1), and its one ERROR line must match the listed pattern as a
+# whole. Any other ERROR, FAIL, %Error or %Fatal line, an assertion for one, fails it.
+define known_failure_check
+signature=$$(sed -n "s/^$(2) //p" $(TB_KNOWN_FAILURES)); \
+if [ -z "$$signature" ]; then stray="listed without a failure pattern"; \
+elif [ ! -f $(1) ]; then stray="no log"; \
+else \
+	stray=$$(signature="$$signature" awk -v test="$(4)" -v status="$(3)" ' \
+		function differ(why) { if (stray == "") stray = why } \
+		/^ERROR/ { \
+			errors++; \
+			if (errors > 1) differ("second ERROR line: " $$0); \
+			else if ($$0 !~ ("^(" ENVIRON["signature"] ")$$")) differ("ERROR line not listed: " $$0); \
+			next; \
+		} \
+		!closed && /%Fatal: / && $$0 ~ (": FAIL " test ": 1 errors$$") { \
+			closed = 1; \
+			match($$0, /%Fatal: [^ ]+:[0-9]+:/); \
+			where = substr($$0, RSTART + 8, RLENGTH - 8); \
+			next; \
+		} \
+		closed == 1 && /^%Error: [^ ]+:[0-9]+: Verilog \$$stop$$/ { \
+			file = $$2; \
+			sub(/.*\//, "", file); \
+			if (file == where) { closed = 2; next } \
+		} \
+		/^(PASS|FAIL)|%Error|%Fatal/ { differ($$0) } \
+		END { \
+			if (status == 124) differ("time-out"); \
+			else if (status != 1) differ("exit " status); \
+			if (errors == 0) differ("no ERROR line"); \
+			if (closed != 2) differ("no FAIL line of the testbench"); \
+			print stray; \
+		}' $(1) || echo "the log or the listed pattern cannot be read"); \
+fi;
+endef
 
 define tb_run
 	@log=$(TB_DIR)/$*.log; \
@@ -144,6 +183,9 @@ define tb_run
 	if [ $$status -eq 0 ] && grep -qE '^PASS $*( |$$)' $$log; then \
 		if [ -n "$$known" ]; then echo "tb-test-$*: unexpected pass, listed as: $$known"; exit 1; fi; \
 	elif [ -n "$$known" ]; then \
+		$(call known_failure_check,$$log,$*,$$status,$*) \
+		if [ -n "$$stray" ]; then \
+			echo "tb-test-$*: FAIL, not the listed failure ($$stray; log $$log)"; exit 1; fi; \
 		echo "tb-test-$*: known failure ($$known)"; \
 	else \
 		echo "tb-test-$*: FAIL (exit $$status, log $$log)"; exit 1; \
@@ -247,7 +289,13 @@ define sweep_report
 		if [ "$$result" = PASS ]; then \
 			if [ -n "$$known" ]; then echo "$$run: unexpected pass, listed as: $$known"; failed=$$((failed + 1)); \
 			else passed=$$((passed + 1)); fi; \
-		elif [ -n "$$known" ]; then echo "$$run: known failure ($$known)"; \
+		elif [ -n "$$known" ]; then \
+			status=$$(echo "$$result" | sed -n 's/^FAIL exit \([0-9]*\),.*/\1/p'); \
+			$(call known_failure_check,$(SWEEP_DIR)/$${run%-*}/$${run##*-}.log,sweep-$$run,$$status,$${run##*-}) \
+			if [ -z "$$status" ]; then stray="$$result"; fi; \
+			if [ -n "$$stray" ]; then \
+				echo "$$run: FAIL, not the listed failure ($$stray)"; failed=$$((failed + 1)); \
+			else echo "$$run: known failure ($$known)"; fi; \
 		else echo "$$run: $$result"; failed=$$((failed + 1)); fi; \
 	done; \
 	echo "$(2): $$passed runs passed, $$failed failed"; \
