@@ -133,13 +133,7 @@ Features not built
 Failing tests
 -------------
 
-``tb-test-tail_withdraw`` fails its own sweep requirement and no check of the design.
-The sweep must include a disable that finds the descriptor buffered before its
-dispatch, but on an idle engine the dispatch follows the return of the fetch by fewer
-cycles than the sweep's step and the disable's own latency, so seeds 1 to 3 found
-none (32 disables with the fetch in flight, 0 with the entry buffered). Every
-withdrawal check passed in those runs, over about 740 withdrawals each. The sweep's
-requirement has to be aimed at that window, or dropped, before the test can pass.
+No test is in the known-failures list.
 
 Missed or reduced figures
 -------------------------

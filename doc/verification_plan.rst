@@ -460,9 +460,15 @@ Design review findings are named by their failing case. Shapes are written (n, k
        the service stopped, three descriptors are rung on an idle ring and the disable is
        started 0 to 600 cycles after the doorbell, in steps of 2 (``+sweep_step=N``) up
        to 400 and of 6 beyond, and on past 600 until a disable finds two descriptors
-       dispatched. So it lands before the fetch, with the fetch in flight, with the entry
-       buffered, while the first job runs with the next entry fetched, and after the
-       second dispatch. The sweep fails unless it has a disable with the fetch in flight,
+       dispatched. So it lands before the fetch, with the fetch in flight, while the
+       first job runs with the next entry fetched, and after the second dispatch. On an
+       idle engine the dispatch follows the fetch's data within a few cycles, so the same
+       trials are then run with the completion ring full (15 INVALID records from the
+       other queues left unconsumed), which holds every dispatch until software
+       consumes. These disables start 0 to 128 cycles after the doorbell in steps of 8
+       (four times ``+sweep_step=N``), so they land before the fetch, with the fetch in
+       flight and with the entry buffered, and none of them may find a descriptor
+       dispatched. The sweep fails unless it has a disable with the fetch in flight,
        one with the entry buffered, and disables with none, one and two or more
        descriptors dispatched. Then 40 rounds (``+rounds=N``) on two to eight
        rings at once with random latencies, backpressure and the service running, each
@@ -470,6 +476,9 @@ Design review findings are named by their failing case. Shapes are written (n, k
        withdrawal the ring must run dry with head and tail at software's tail, and at
        the end the engine must be idle. The run fails when no enable met an outstanding
        fetch, or no slot was rewritten or withdrawn. ``+seed=N`` gives another stimulus.
+       With the run flags of ``make`` it took 702,166 cycles for 439 withdrawals. Of the
+       17 disables with the completion ring full, 8 found the entry buffered, against
+       none of the 234 on the idle engine. Seeds 2 to 4 pass as well.
      -
    * - ``abort_fetch_error_record``
      - Fixed latencies (24 cycles for reads, 48 for write responses), no backpressure

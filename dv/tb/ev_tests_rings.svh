@@ -1603,9 +1603,33 @@ class ev_test_tail_withdraw extends ev_rings_test;
     end
   endtask
 
+  // Records of INVALID descriptors on the other queues until the completion ring is full,
+  // spread so that no ring overflows before software consumes
+  task fill_completion_ring(int unsigned queue);
+    int unsigned free_slots = (1 << host.cq_lg) - 1;
+    int unsigned filler = (queue + 1) % ev_pkg::NumQueues;
+    longint unsigned first;
+
+    host.consume();
+    first = sb.records;
+    for (int unsigned i = 0; i < free_slots; i++) begin
+      while (filler == queue || host.in_ring[filler] >= host.ring_capacity(
+          filler
+      )) begin
+        filler = (filler + 1) % ev_pkg::NumQueues;
+      end
+      host.submit(small_job($sformatf("filler_q%0d_%0d", filler, trials), 1), filler, 0);
+      ring(filler);
+    end
+    wait_records(first + free_slots, 50_000);
+  endtask
+
   // One trial of the sweep: three descriptors rung on an idle ring, the disable started
-  // offset cycles after the doorbell's response
-  task sweep_trial(int unsigned queue, int unsigned offset, ref int unsigned by_ran[4]);
+  // offset cycles after the doorbell's response. With cq_full the completion ring has no
+  // free slot, which holds every dispatch, so the fetched entry stays in the buffer until
+  // software consumes.
+  task sweep_trial(int unsigned queue, int unsigned offset, ref int unsigned by_ran[4],
+                   input bit cq_full = 0);
     int unsigned first = host.tail[queue];
     longint unsigned rung;
     longint unsigned disabled;
@@ -1619,6 +1643,11 @@ class ev_test_tail_withdraw extends ev_rings_test;
     moment_e moment;
     ev_job batch[$];
 
+    if (cq_full) begin
+      while (!mem.idle()) @(posedge env.ctrl.clk_i);
+      fill_completion_ring(queue);
+      records = sb.records;
+    end
     while (!mem.idle()) @(posedge env.ctrl.clk_i);
     env.wait_cycles(16);
     if (host.in_ring[queue] + count > host.ring_capacity(queue)) count = host.ring_capacity(queue);
@@ -1638,6 +1667,10 @@ class ev_test_tail_withdraw extends ev_rings_test;
 
     // Counted from the batch, since the first jobs may have their records already
     ran = (head + ring_size(queue) - first) % ring_size(queue);
+    if (cq_full && ran != 0) begin
+      ev_tb_log::error(name, $sformatf(
+                       "queue %0d: %0d dispatched with no free completion slot", queue, ran));
+    end
 
     // What the disable met, from the fetch of the first slot and the head. The disable
     // takes effect a few cycles after it is started.
@@ -1669,8 +1702,9 @@ class ev_test_tail_withdraw extends ev_rings_test;
                        ));
     end
     ev_tb_log::debug(name, $sformatf(
-                     "offset %0d: %s, %0d ran before the disable, %0d records",
+                     "offset %0d%s: %s, %0d ran before the disable, %0d records",
                      offset,
+                     cq_full ? " with the completion ring full" : "",
                      moment.name(),
                      ran,
                      sb.records - records
@@ -1680,6 +1714,7 @@ class ev_test_tail_withdraw extends ev_rings_test;
   task sweep(int unsigned queue);
     int unsigned by_ran[4] = '{0, 0, 0, 0};
     int unsigned earlier[4] = moment_count;
+    int unsigned idle_count[4];
     int unsigned last_offset = 0;
     // Coarser steps once the first dispatch is well behind, and on past sweep_last until
     // the second descriptor has been dispatched before a disable
@@ -1705,6 +1740,24 @@ class ev_test_tail_withdraw extends ev_rings_test;
                     by_ran[2],
                     by_ran[3]
                     ));
+
+    // Full completion ring
+    idle_count = moment_count;
+    for (int unsigned offset = 0; offset <= 2 * fetch_latency; offset += 4 * sweep_step) begin
+      sweep_trial(queue, offset, by_ran, 1);
+      last_offset = offset;
+    end
+    ev_tb_log::info(name, $sformatf(
+                    "sweep on queue %0d with the completion ring full, offsets 0 to %0d, step %0d: disable before the fetch %0d, fetch in flight %0d, entry buffered %0d, after a dispatch %0d",
+                    queue,
+                    last_offset,
+                    4 * sweep_step,
+                    moment_count[BeforeFetch] - idle_count[BeforeFetch],
+                    moment_count[FetchInFlight] - idle_count[FetchInFlight],
+                    moment_count[Buffered] - idle_count[Buffered],
+                    moment_count[AfterDispatch] - idle_count[AfterDispatch]
+                    ));
+
     if (moment_count[FetchInFlight] == earlier[FetchInFlight] ||
         moment_count[Buffered] == earlier[Buffered] || by_ran[0] == 0 || by_ran[1] == 0 ||
         by_ran[2] + by_ran[3] == 0) begin
