@@ -703,6 +703,9 @@ Jobs
      - every shard not marked erased, again after a shard is located
      - every shard marked erased, and every shard that it locates
 
+A job reads nothing else apart from its pointer list and the bytes that share an
+aligned 64-byte block with what it reads.
+
 DELTA does not write shard j. Software writes the new data into shard j itself, after
 the DELTA completes. A data shard is written only when RECOVER or REPAIR rebuilds it,
 and VERIFY writes no shard at all.
@@ -734,9 +737,12 @@ are not consistent with any codeword (a shard is corrupt but not marked) fails t
 check, and RECOVER then completes as FAILED without writing that tile or any later
 one. Tiles written before it hold rebuilt columns that passed.
 
-The shards of a stripe are processed in tiles of columns, in column order, and each
-tile is written as soon as it has passed, so a job that stops part way has written
-the tiles before the one it stopped in. ``DATA_WRITTEN`` in the record says whether
+The shards of a stripe are processed in tiles of columns, in column order. A RECOVER,
+REPAIR or VERIFY tile is min(``half_symbols`` / N, 32,768) columns wide, where
+``half_symbols`` is the size of a scratchpad half in the configuration (32 columns at
+N = 4,096 in the default build), and the last tile holds the columns left. Each tile
+is written as soon as it has passed, so a job that stops part way has written the
+tiles before the one it stopped in. ``DATA_WRITTEN`` in the record says whether
 any shard write was issued.
 
 In this build ``JOBS`` reads 0x3E: ENCODE, DELTA, VERIFY, RECOVER and REPAIR.
@@ -895,8 +901,9 @@ Ordering
 Within a job, every data write has its B response before the status array is
 written, the status array has its B response before the record is written, and the
 record has its B response before ``CQ_PROD`` moves and the interrupt logic counts the
-completion. A job ends only when every read that it issued has returned its last
-beat and every write its B response.
+completion. ``CQ_PROD`` moves one cycle after the record's B handshake, and
+``Q_PENDING`` counts the completion one cycle later. A job ends only when every read
+that it issued has returned its last beat and every write its B response.
 
 The write of a record overlaps the next job. Once a job has ended and its record has
 been formed, the next job can be dispatched, so its descriptor goes to the datapath
@@ -942,9 +949,11 @@ Errors
    * - Invalid descriptor
      - INVALID completion, no status array, no other traffic.
    * - Read error on a shard, the pointer list or the new data
-     - The job stops issuing reads and new write bursts. Bursts already started
-       finish, and every outstanding read and write response is collected.
-       READ_ERROR completion with the error index, and the status array as above.
+     - The job stops issuing reads and new write bursts. No read and no new write
+       burst of the job starts more than 16 cycles after the error response. Bursts
+       already started finish, and every outstanding read and write response is
+       collected. READ_ERROR completion with the error index, and the status array
+       as above.
    * - Write error on a shard
      - As for a read error, with WRITE_ERROR.
    * - REPAIR beyond its bound
@@ -986,6 +995,9 @@ tiles" are the tiles of columns that were written before the stop.
      - READ_ERROR with the shard's list index. No tile is written after the error.
        Earlier tiles stay written and DATA_WRITTEN says so. The bad-shard count is
        the size of B. Status array: READ_ERROR for the shard, UNRECOVERED for every shard in B.
+   * - SLVERR or DECERR on the pointer list, RECOVER or REPAIR
+     - READ_ERROR with 0xFFFE, no status array. The bad-shard count is free, from 0 to
+       the number of entries marked erased, and no solve is counted.
    * - SLVERR or DECERR on a read, DELTA
      - READ_ERROR with the list index of the parity shard or shard j, or 0xFFFD for
        the new data. Status array: the shard's code, all OK for the new data.
@@ -1032,10 +1044,10 @@ Each queue has one level interrupt, ``irq_o[q]``, which is high while
 ``Q_IRQ_STATUS & Q_IRQ_ENABLE`` is not zero. The line follows the status within two
 cycles, and software clears a cause by writing 1 to it.
 
-The COMPLETION cause is coalesced. Every completion of the queue, whatever its
-status, adds one to ``Q_PENDING`` when ``CQ_PROD`` moves. The cause is raised when
-``Q_PENDING`` reaches ``COUNT`` (or 1 when ``COUNT`` is 0), when the timer expires,
-or on a flush. Raising sets ``Q_IRQ_STATUS.COMPLETION``, sets ``Q_PENDING`` to 0 and
+The COMPLETION cause is coalesced. Every completion of the queue, whatever its status,
+adds one to ``Q_PENDING`` one cycle after ``CQ_PROD`` moves. The cause is raised when
+``Q_PENDING`` reaches ``COUNT`` (or 1 when ``COUNT`` is 0), when the timer expires, or
+on a flush. Raising sets ``Q_IRQ_STATUS.COMPLETION``, sets ``Q_PENDING`` to 0 and
 stops the timer. The comparison is made every cycle, so lowering ``COUNT`` below
 ``Q_PENDING`` raises the cause at once.
 
@@ -1063,9 +1075,10 @@ Writing 1 to ``Q_CTRL.ABORT`` aborts queue q. The sequence is:
 2. The queue's descriptor buffer entry is emptied. A fetch in flight is waited for
    and its data discarded.
 3. If a job of the queue is running, it stops issuing reads and new write bursts.
-   Bursts already started finish, every read returns its last beat and every write
-   its B response. The job then completes as ABORTED, without a status array, and
-   its record is written.
+   No read and no new write burst starts more than 16 cycles after the B response of
+   the ABORT write. Bursts already started finish, every read returns its last beat
+   and every write its B response. The job then completes as ABORTED, without a
+   status array, and its record is written.
 4. ``Q_STATUS.ABORTING`` is cleared and ``Q_IRQ_STATUS.ABORT_DONE`` set. This is
    the acknowledgement.
 
@@ -1102,6 +1115,7 @@ A quiesce goes through these steps, as seen from the host:
    when any ring has runnable work, when any job, fetch or AXI4 transaction is
    outstanding, when a datapath unit is busy, or when any AXI4-Lite access is
    pending, meaning a VALID input is high or a response has not yet been accepted.
+   A response counts as pending up to and including the cycle of its handshake.
 3. Otherwise it raises every coalesced completion interrupt whose ``Q_PENDING`` is
    not zero, as a flush does (see Interrupts), and then accepts (``qacceptn_o`` low).
    The interrupt lines have their new values before the accept.
@@ -1216,8 +1230,11 @@ These are the outcomes where two requests meet on one register, slot or resource
      - The order is free. The record carries either the job's own status or
        ABORTED, exactly one record is written, and it is written before the
        acknowledgement.
-   * - Abort of a job that has already stopped on an error
-     - The error status is kept, and the abort is acknowledged after that record.
+   * - Abort of a job that is stopping or has stopped on an error
+     - Between the error response and the end of the job's drain the order is free,
+       so the record carries the error status or ABORTED. Once the job has collected
+       its outstanding responses the error status is kept. The abort is acknowledged
+       after that record.
    * - Abort of a queue whose buffer entry holds a fetch error not yet dispatched
      - The entry is dropped and no record is written. The descriptor stays at the
        head, so the fetch is tried again on re-enable.

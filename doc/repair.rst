@@ -135,7 +135,9 @@ REPAIR
 ------
 
 REPAIR works on the tiles of a stripe in stripe order. A tile is a fixed number of
-adjacent columns (a model parameter, ``tile_width``, 32 by default). For each tile:
+adjacent columns. The model takes the build's tile width (see Jobs in the Host
+interface) as its parameter ``tile_width``, and the proofs give their own. For each
+tile:
 
 1. Every column is erasure-decoded with the current B, and its Omega check is taken.
 2. If every column passes, the rows in B are written for the tile, and REPAIR moves

@@ -190,9 +190,10 @@ two rows of a narrow tile would share a bank word, which is why the 32-lane
 regression builds use 256 Ki-symbol halves.
 
 A decode tile keeps S in the parity buffer, up to N / 2 rows at the tile's width of
-half_symbols / N columns, so the buffer holds at least half of a half. The last bound
-on ``pbuf_symbols`` keeps an ENCODE chunk of N / 2 rows at least one bank row wide.
-``kes_max_t`` is the largest n - k that REPAIR solves and sizes ev_kes's store.
+min(half_symbols / N, 32,768) columns, so the buffer holds at least half of a half.
+The last bound on ``pbuf_symbols`` keeps an ENCODE chunk of N / 2 rows at least one
+bank row wide. ``kes_max_t`` is the largest n - k that REPAIR solves and sizes
+ev_kes's store.
 
 ``ev_pkg::cfg_legal`` checks every rule of the table except the polynomial, the lower
 bound of 5 on ``lg_n_max`` and the AXI address and ID widths. ev_twid stops elaboration when it has no basis-image table for the polynomial,
@@ -203,10 +204,11 @@ the struct holds.
 Storage and the bank map
 ------------------------
 
-A scratchpad half holds one decode tile of N rows by P = half_symbols / N columns
-(32 columns for N = 4,096 and 128 for N = 1,024). ENCODE and VERIFY never hold the
-stripe. They stream chunks of T rows by P_e = pbuf_symbols / T columns, so the
-parity buffer always holds a chunk's worth of accumulated coefficients.
+A scratchpad half holds one decode tile of N rows by P = min(half_symbols / N, 32,768)
+columns (32 columns for N = 4,096 and 128 for N = 1,024). RECOVER, REPAIR and VERIFY
+use such tiles. ENCODE never holds the stripe. It streams chunks of T rows by
+P_e = pbuf_symbols / T columns, so the parity buffer always holds a chunk's worth of
+accumulated coefficients.
 
 An array access reads or writes 2 x LANES symbols in eight slots, each slot being
 LANES/4 adjacent columns of one row. With c = lg(LANES/4), the bank of (row, column)
@@ -235,7 +237,7 @@ offset 0 runs in the parity buffer, and its last pass feeds ev_wdma. For example
 and each tile takes 15 data chunks of two three-layer inverse passes each, then two
 forward passes.
 
-RECOVER and REPAIR load whole decode tiles of N rows by P = half_symbols / N columns.
+RECOVER and REPAIR load whole decode tiles of N rows by P columns.
 ev_loc builds the erasure locator of the bad-shard set B once per stripe, in its own
 store, while the DMA loads the first tile. Each tile then goes through these steps on
 ev_xform:
