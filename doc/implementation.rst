@@ -100,11 +100,10 @@ stops.
 
 The flow refuses an inferred memory over ``SYNTH_MEMORY_MAX_BITS`` bits, and it counts
 constant tables as well, which Yosys turns into read-only memories before it maps them
-to logic. In ``6c7f056`` ev_kes reads its 512 x 16 kappa table in three places, 8,192
-bits each, so the limit is set to 8,192 in ``syn/config.mk``. At the platform's 4,096
-the default build stops at that check. RAMs never reach it, since the wrapper tiles
-every RAM of 1,024 bits or more onto macros, and flop arrays are not memories to the
-flow (see Flop arrays).
+to logic. ``syn/config.mk`` does not set the limit, so the flow's default of 4,096
+bits applies. The largest constant table holds exactly 4,096 bits and passes. RAMs
+never reach the check, since the wrapper tiles every RAM of 1,024 bits or more onto
+macros, and flop arrays are not memories to the flow (see Flop arrays).
 
 .. list-table::
    :header-rows: 1
