@@ -28,7 +28,7 @@ for key in $keys; do
   fi
   printf '  %-18s %s\n' "$key" "$value"
   case $key in
-    setup_*_ps | hold_*_ps)
+    setup_*_ps | hold_*_ps | recovery_*_ps | removal_*_ps)
       if awk -v value="$value" 'BEGIN { exit !(value < 0) }'; then
         echo "$name: FAIL, negative $key"
         status=1

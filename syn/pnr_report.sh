@@ -9,8 +9,9 @@ fi
 part_dir=$1
 shift
 
-row='%-17s %7s %6s %5s %9s %8s %9s %8s %5s %8s  %s\n'
-printf "$row" part cells macros util setup_WC hold_WC setup_BC hold_BC drc unrouted result
+row='%-17s %7s %6s %5s %9s %8s %9s %8s %9s %9s %5s %8s  %s\n'
+printf "$row" part cells macros util setup_WC hold_WC setup_BC hold_BC recov_WC remov_BC drc \
+  unrouted result
 status=0
 for part in "$@"; do
   reports=$part_dir/$part/reports/asap7/ev_part_$part/base
@@ -18,7 +19,7 @@ for part in "$@"; do
   timing=$reports/ev_timing_final.rpt
   drc_report=$reports/5_route_drc.rpt
   if [ ! -f "$summary" ]; then
-    printf "$row" "$part" - - - - - - - - - "FAIL, no summary"
+    printf "$row" "$part" - - - - - - - - - - - "FAIL, no summary"
     status=1
     continue
   fi
@@ -43,7 +44,8 @@ for part in "$@"; do
   awk -v part="$part" -v row="$row" -v missing="$missing" -v drc_listed="$drc_listed" '
     BEGIN {
       split("cells flops macros area_um2 core_um2 utilization_pct setup_WC_ps hold_WC_ps " \
-        "setup_BC_ps hold_BC_ps unrouted_nets drc_errors", needed)
+        "setup_BC_ps hold_BC_ps recovery_WC_ps removal_WC_ps recovery_BC_ps removal_BC_ps " \
+        "unrouted_nets drc_errors", needed)
       split("setup_reg_WC_ps setup_reg_BC_ps", optional)
       for (i in needed) known[needed[i]] = 1
       for (i in optional) known[optional[i]] = 1
@@ -78,7 +80,7 @@ for part in "$@"; do
         if (!(needed[i] in value)) fault = fault ", no " needed[i]
       }
       for (key in value) {
-        if (key ~ /^(setup|hold)_/ && value[key] < 0) fault = fault ", negative " key
+        if (key ~ /^(setup|hold|recovery|removal)_/ && value[key] < 0) fault = fault ", negative " key
         if (key ~ /^(unrouted_nets|drc_errors)$/ && value[key] != 0) fault = fault ", " key " " value[key]
       }
       if (drc_listed != "-" && ("drc_errors" in value) && drc_listed != value["drc_errors"]) {
@@ -87,7 +89,7 @@ for part in "$@"; do
       result = fault == "" ? "PASS" : "FAIL" fault
       printf row, part, show("cells"), show("macros"), show("utilization_pct"),
         show("setup_WC_ps"), show("hold_WC_ps"), show("setup_BC_ps"), show("hold_BC_ps"),
-        show("drc_errors"), show("unrouted_nets"), result
+        show("recovery_WC_ps"), show("removal_BC_ps"), show("drc_errors"), show("unrouted_nets"), result
       exit fault != ""
     }
   ' "$summary" || status=1

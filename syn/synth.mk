@@ -179,7 +179,7 @@ $(addprefix pnr-part-timing-,$(PNR_PART_NAMES)): pnr-part-timing-%: syn-tools
 	EV_STAGE=final $(ORFS_MAKE) $(call pnr_part_args,$*) RUN_SCRIPT=$(SYN_TIMING) \
 		RUN_LOG_NAME_STEM=ev_timing_final run
 	$(SYN_CHECK) pnr-part-$* $(call pnr_part_report,$*,final) core_um2 utilization_pct \
-		unrouted_nets drc_errors
+		recovery_WC_ps removal_WC_ps recovery_BC_ps removal_BC_ps unrouted_nets drc_errors
 
 .PHONY: synth-parts pnr-parts
 synth-parts: $(addprefix synth-part-,$(PNR_PART_NAMES))

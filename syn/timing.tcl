@@ -99,6 +99,20 @@ foreach corner {WC BC} {
   }
 }
 
+# Recovery and removal at the asynchronous reset pins, after routing. No such path means
+# that the reset was never timed, and the summary then lacks the figures, which fails.
+if {$stage eq "final"} {
+  foreach corner {WC BC} {
+    foreach {check delay} {recovery max removal min} {
+      set path [lindex [find_timing_paths -corner $corner -path_delay $delay \
+        -path_group asynchronous] 0]
+      if {$path ne ""} {
+        puts $out [format "%s_%s_ps %.1f" $check $corner [get_property $path slack]]
+      }
+    }
+  }
+}
+
 # Routing
 if {$stage eq "final"} {
   set unrouted 0
