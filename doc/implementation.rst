@@ -15,7 +15,7 @@ builds come from the one configuration struct, the one flow configuration
 Every RAM sits behind ``ev_ram_1p``. With ``EV_ASAP7_MACROS`` defined, which the flow
 always does, a RAM of 1,024 bits or more is tiled onto the platform's
 ``fakeram_512x8`` or ``fakeram_256x64`` macros. The flow refuses an inferred memory over
-8,192 bits (see Flow settings). A packed vector is not a memory to the flow, though, so
+4,096 bits (see Flow settings). A packed vector is not a memory to the flow, though, so
 the large flop arrays are listed by hand below (see Flop arrays).
 
 Every clock gate sits behind ``ev_clock_gate``. With ``EV_ASAP7_CELLS`` defined, which

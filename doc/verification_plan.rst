@@ -1281,8 +1281,7 @@ landing of the record, and their ratio to 5,788,288 cycles, the model's bound th
 ``make model-count`` prints (butterflies over 16 per cycle). The test also checks
 that the model's own count for the job gives that bound, and it fails when the ratio
 is above 1.3. At the target the run is about 7.5 million cycles, so it has a
-time-out of 3,600 s instead of the usual 900 s. It stays in the known-failures list
-until it passes.
+time-out of 3,600 s instead of the usual 900 s.
 
 ``power_idle_gating`` prints the cycles from the last unit activity to every enable
 low and ``power_quiesce`` the worst idle accept latency, against the budgets of 64 and
@@ -2375,8 +2374,8 @@ A second error, an assertion, a time-out or a crash fails the target, and its me
 names the first line or exit status that differs. A listed test that passes fails the
 target too, so the list stays true. A listed top-level test runs without coverage,
 because a run that stops on its FAIL line writes no coverage data. ``sweep`` and
-``sweep-ci`` apply the same rule to the log of each listed run. The ev_csr unit tests
-(``csr-test-*``) read the list by name only.
+``sweep-ci`` apply the same rule to the log of each listed run. Unit tests are not
+listed, and a ``csr-test-*`` line in the list fails that run.
 
 Not covered yet
 ---------------

@@ -27,19 +27,15 @@ $(CSR_TB_BIN): $(CSR_FILELIST) $(CSR_RTL) $(CSR_PKG) $(CSR_TB_SRC)
 		|| { tail -40 $(CSR_DIR)/build.log; exit 1; }
 
 # Each run must print its own PASS line; a crash, a time-out or a missing line fails.
-# A run listed in the known-failures list by its target name still runs and prints its
-# failure without failing the target, and fails it if it passes.
+# The known-failures list does not apply here, so a csr-test line in it fails the run.
 $(CSR_TEST_RUNS): csr-test-%: $(CSR_TB_BIN) dv/tb/known_failures.txt
 	@log=$(CSR_DIR)/$*.log; \
 	timeout $(CSR_TIMEOUT) $(CSR_TB_BIN) $(SIM_RUN_FLAGS) $(CSR_RUN_FLAGS_$*) +TEST=$* > $$log 2>&1; \
 	status=$$?; \
 	grep -E '^(PASS|FAIL|ERROR)|Assertion|%Error' $$log | head -20; \
-	known=$$(grep -E '^csr-test-$*( |$$)' dv/tb/known_failures.txt); \
-	if [ $$status -eq 0 ] && grep -q '^PASS ev_csr $*:' $$log; then \
-		if [ -n "$$known" ]; then echo "csr-test-$*: unexpected pass, listed as: $$known"; exit 1; fi; \
-	elif [ -n "$$known" ]; then \
-		echo "csr-test-$*: known failure ($$known)"; \
-	else \
+	if grep -qE '^csr-test-$*( |$$)' dv/tb/known_failures.txt; then \
+		echo "csr-test-$*: FAIL, listed in dv/tb/known_failures.txt, which the unit tests do not read"; exit 1; \
+	elif [ $$status -ne 0 ] || ! grep -q '^PASS ev_csr $*:' $$log; then \
 		echo "csr-test-$*: FAIL (exit $$status)"; exit 1; \
 	fi
 
