@@ -38,7 +38,11 @@ module ev_wdma_addr #(
   localparam int unsigned LineWidth = ev_pkg::HostAddrWidth - LineBits;
   localparam int unsigned PageLines = ev_pkg::AxiPageBytes / Bytes;
   localparam int unsigned PageLineBits = $clog2(PageLines);
-  localparam int unsigned LinesWidth = RunBytesWidth - LineBits + 2;
+  // Offset + run_bytes + 63 for any run_bytes value, and the run's line count. The offset
+  // and the 63 together stay below 2^(LineBits + 1), so a bit above the wider term holds it.
+  localparam int unsigned SumWidth =
+      ((RunBytesWidth > LineBits + 1) ? RunBytesWidth : LineBits + 1) + 1;
+  localparam int unsigned LinesWidth = SumWidth - LineBits;
 
   typedef logic [7:0] byte_t;
 
@@ -159,8 +163,8 @@ module ev_wdma_addr #(
   logic [LineWidth-1:0] placed_line;
 
   assign placed_line = placed_q.addr[ev_pkg::HostAddrWidth-1:LineBits];
-  assign start_lines = LinesWidth'((LinesWidth'(offset) + LinesWidth'(placed_q.run_bytes) +
-                                    LinesWidth'(Bytes - 1)) >> LineBits);
+  assign start_lines = LinesWidth'((SumWidth'(offset) + SumWidth'(placed_q.run_bytes) +
+                                    SumWidth'(Bytes - 1)) >> LineBits);
   assign run_dead = run_q && (run_kind_q == ItemShard) && slots_i[run_slot_q].dead;
   assign placed_dead = (placed_q.kind == ItemShard) && slots_i[placed_q.slot].dead;
   assign burst_free = !burst_valid_q || burst_ready_i;
@@ -189,7 +193,7 @@ module ev_wdma_addr #(
                                                        logic [LinesWidth-1:0] lines);
     logic [PageLineBits:0] to_page_end;
     to_page_end = (PageLineBits + 1)'(PageLines) - (PageLineBits + 1)'(page_line);
-    if (lines < LinesWidth'(to_page_end)) return AxiLenWidth'(lines - LinesWidth'(1));
+    if (32'(lines) < 32'(to_page_end)) return AxiLenWidth'(lines - LinesWidth'(1));
     return AxiLenWidth'(to_page_end - 1'b1);
   endfunction
 
@@ -372,8 +376,15 @@ module ev_wdma_addr #(
   a_run_lines_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_run && take_item |-> start_lines != '0 &&
-      start_lines <= LinesWidth'(placed_q.run_items) + LinesWidth'(1))
+      32'(start_lines) <= 32'(placed_q.run_items) + 1)
   else $error("ev_wdma_addr: run length does not match its beats");
+
+  a_run_lines_cover :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_run && take_item |->
+      (64'(start_lines) << LineBits) >= 64'(offset) + 64'(placed_q.run_bytes) &&
+      (64'(start_lines) << LineBits) < 64'(offset) + 64'(placed_q.run_bytes) + 64'(Bytes))
+  else $error("ev_wdma_addr: line count of a run does not match its bytes");
 
   a_run_spill_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
