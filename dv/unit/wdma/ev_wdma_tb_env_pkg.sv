@@ -20,5 +20,6 @@ package ev_wdma_tb_env_pkg;
   `include "ev_axi_mem.svh"
   `include "ev_dma_job.svh"
   `include "ev_wdma_env.svh"
+  `include "ev_wdma_long_rows.svh"
   `include "ev_wdma_tests.svh"
 endpackage

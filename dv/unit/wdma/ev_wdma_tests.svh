@@ -642,6 +642,10 @@ class ev_wdma_tests;
       "decode": test_decode();
       "stop_burst": test_stop_burst();
       "write_fail": test_write_fail();
+      "long_rows": begin
+        ev_wdma_long_rows long_rows = new(env);
+        long_rows.run();
+      end
       default: ev_tb_log::error(name, $sformatf("unknown test %s", test_name));
     endcase
   endtask

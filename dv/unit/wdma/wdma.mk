@@ -5,8 +5,8 @@ WDMA_TB_SRC = dv/unit/rdma/ev_dma_tb_pkg.sv dv/tb/ev_tb_ctrl_if.sv dv/tb/ev_axi_
 	dv/unit/wdma/ev_wdma_unit_if.sv dv/unit/wdma/ev_wdma_tb_env_pkg.sv dv/unit/wdma/tb_ev_wdma.sv
 WDMA_DEPS = rtl/wdma/ev_wdma.f $(WDMA_RTL) $(WDMA_TB_SRC) $(FORMAL_BIND_WDMA) $(wildcard dv/unit/wdma/*.svh) \
 	dv/unit/rdma/ev_dma_job.svh dv/tb/ev_axi_mem.svh dv/tb/ev_tb_log.svh rtl/pkg/ev_typedef.svh
-WDMA_BUILDS = m16 m8 layout runs runs64
-WDMA_TESTS = rows sources pages errors stop reset rate decode stop_burst write_fail
+WDMA_BUILDS = m16 m8 layout runs runs64 m8runs64 layoutruns64
+WDMA_TESTS = rows sources pages errors stop reset rate decode stop_burst write_fail long_rows
 WDMA_TIMEOUT = 120
 
 # DMA_DEFINE_<build> comes from the ev_rdma fragment. The runs build is m16 with ev_xform
@@ -14,6 +14,10 @@ WDMA_TIMEOUT = 120
 DMA_DEFINE_runs = +define+EV_TB_XFORM_RUN_BEATS=8
 # Runs of 64 beats, a whole 4 KiB at m = 16, so a run of an unaligned shard crosses a page
 DMA_DEFINE_runs64 = +define+EV_TB_XFORM_RUN_BEATS=64
+# Runs of 64 beats with the m8 and layout configurations too, whose run fields are
+# narrower than those of m16
+DMA_DEFINE_m8runs64 = +define+EV_TB_CFG_M8 +define+EV_TB_XFORM_RUN_BEATS=64
+DMA_DEFINE_layoutruns64 = +define+EV_TB_CFG_LAYOUT +define+EV_TB_XFORM_RUN_BEATS=64
 WDMA_RUNS = $(foreach b,$(WDMA_BUILDS),$(addprefix wdma-unit-$(b)-,$(WDMA_TESTS)))
 
 .PHONY: wdma-unit lint-wdma $(WDMA_RUNS) $(addprefix lint-wdma-,$(WDMA_BUILDS))
