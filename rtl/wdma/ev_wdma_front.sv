@@ -203,9 +203,9 @@ module ev_wdma_front #(
     logic [ColWidth:0] cols_left;
     beats_left = beats_per_row_q - beat_index;
     cols_left = (ColWidth + 1)'(cmd.col_count) - (ColWidth + 1)'(beat_i.col);
-    group_items = (beats_left < (ColWidth + 1)'(XformRunBeats)) ? beats_left :
-        (ColWidth + 1)'(XformRunBeats);
-    group_cols = (cols_left < (ColWidth + 1)'(XformRunBeats * BeatSyms)) ? cols_left :
+    // Compared at 32 bits, because a group can be wider than a small half
+    group_items = (32'(beats_left) < XformRunBeats) ? beats_left : (ColWidth + 1)'(XformRunBeats);
+    group_cols = (32'(cols_left) < XformRunBeats * BeatSyms) ? cols_left :
         (ColWidth + 1)'(XformRunBeats * BeatSyms);
   end
 
