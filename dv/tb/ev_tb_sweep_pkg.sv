@@ -292,11 +292,32 @@ package ev_tb_sweep_pkg;
     endtask
   endclass
 
+  // Long rows at the build's sizes: one beat short of a full RECOVER (4, 2) tile,
+  // then RECOVER (8, 6) rows of exactly one tile
+  class ev_test_long_rows_sweep extends ev_long_rows_base;
+    ev_pkg::ev_cfg_t cfg;
+
+    function new(ev_env env);
+      super.new(env, "long_rows_sweep");
+      cfg = build_cfg;
+      min_row_beats = (cfg.sym_width == 8) ? 8 : 16;
+      budget = 4_000_000;
+    endfunction
+
+    virtual task body();
+      int unsigned tile = cfg.half_symbols >> 2;
+      if (tile > (1 << 15)) tile = 1 << 15;
+      sweep_announce(name, cfg);
+      run_jobs(row_bytes(tile * model.symbol_bytes() / 64 - 1));
+    endtask
+  endclass
+
   function automatic ev_test_base create_sweep_test(string test_name, ev_env env);
-    ev_test_encode_sweep  encode_sweep;
-    ev_test_delta_sweep   delta_sweep;
+    ev_test_encode_sweep encode_sweep;
+    ev_test_delta_sweep delta_sweep;
     ev_test_recover_sweep recover_sweep;
-    ev_test_repair_sweep  repair_sweep;
+    ev_test_repair_sweep repair_sweep;
+    ev_test_long_rows_sweep long_rows_sweep;
     case (test_name)
       "encode_sweep": begin
         encode_sweep = new(env);
@@ -313,6 +334,10 @@ package ev_tb_sweep_pkg;
       "repair_sweep": begin
         repair_sweep = new(env);
         return repair_sweep;
+      end
+      "long_rows_sweep": begin
+        long_rows_sweep = new(env);
+        return long_rows_sweep;
       end
       default: return null;
     endcase

@@ -63,6 +63,7 @@ TB_TESTS += recover_stop_last_chunk repair_stop_solve_end verify_stop_solve_end 
 	fetch_error_abort repair_far_beyond repair_located_rows
 TB_TESTS += tail_rewind ring_accounting tail_withdraw
 TB_TESTS += abort_fetch_error_record global_error_rules large_rings
+TB_TESTS += long_rows
 TB_TEST_RUNS = $(addprefix tb-test-,$(TB_TESTS))
 
 .PHONY: tb-selftest tb-test $(TB_TEST_RUNS)
@@ -212,7 +213,8 @@ $(addprefix tb-test-,$(TB_PERF_TESTS)): tb-test-%: $(TB_KNOWN_FAILURES)
 # result. The known-failures list applies with names like sweep-m8-l4-g7-invalid_desc.
 SWEEP_DIR = $(BUILD)/sweep
 SWEEP_BUILD_JOBS ?= 2
-SWEEP_TESTS = encode_sweep invalid_desc delta_sweep verify_random recover_sweep repair_sweep
+SWEEP_TESTS = encode_sweep invalid_desc delta_sweep verify_random recover_sweep repair_sweep \
+	long_rows_sweep
 SWEEP_LANES = 4 8 16 32
 sweep_points = $(foreach lanes,$(SWEEP_LANES),$(foreach lg,$(2),m$(1)-l$(lanes)-g$(lg)))
 SWEEP_POINTS = $(call sweep_points,8,6 7) $(call sweep_points,16,6 7 8 9 10 11 12)
