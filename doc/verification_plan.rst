@@ -535,6 +535,25 @@ Design review findings are named by their failing case. Shapes are written (n, k
        A run takes 35,399 descriptors through the engine in about 1.26 million cycles,
        214 s of wall time on the shared machine (``make tb-test-large_rings``).
      -
+   * - ``long_rows``
+     - Rows of hundreds of beats in every writing job type, rung on queue 0 in this
+       order: RECOVER (4, 2) with a data and a parity shard erased, REPAIR (4, 2) with
+       one shard wrong in every column, REPAIR (4, 2) with two shards erased, DELTA
+       (4, 2), ENCODE (4, 2) on random data and ENCODE (4, 2) on all-zero data, each
+       with 34,442-byte shards, so that a row is 539 beats. Shards of even list index
+       are 64-byte aligned and the others sit at an odd multiple of two bytes, up to
+       54. Last comes RECOVER (8, 6) with aligned 32,768-byte shards, whose rows are
+       exactly one 512-beat tile. As each record lands, every byte of every output
+       shard must have been written with OKAY and must hold the model's value, the 64
+       bytes on either side of the shard must be neither written nor changed, and the
+       record must be OK with DATA_WRITTEN. A shard that fails is reported as runs of
+       columns. The test fails when the first row of an output shard is shorter than
+       512 beats. It was shown failing on a design that wrote a run of b beats as
+       b mod 512 lines: the RECOVER, both REPAIRs and the all-zero ENCODE completed OK
+       with only their first 27 lines written (columns 0 to 863 of 17,221 at an
+       aligned shard, 0 to 848 at offset 30), and the RECOVER (8, 6) stopped the run
+       on ev_wdma's run-length assertion at cycle 107,179. The run took 13 CPU seconds.
+     -
 
 Edge tests
 ~~~~~~~~~~
@@ -1338,8 +1357,9 @@ lanes and largest lg N.
 
 Each point runs every job type: ``invalid_desc``, which includes a descriptor one
 shard past the build's largest N, ``verify_random`` with the codes that fit the
-build, and four tests of the sweep package whose codes follow the build's largest N
-(written N here). A stripe of these is as long as one tile of its code plus a few
+build, four tests of the sweep package whose codes follow the build's largest N
+(written N here), and ``long_rows_sweep``, whose small codes give rows as long as the
+build's tiles allow. A stripe of the four is as long as one tile of its code plus a few
 columns where that stays small, so that a second, short tile follows without the
 larger points running for long. ``encode_sweep`` submits eight ENCODE jobs, one per
 queue, with 70 % backpressure, and a chunk tile is ``pbuf_symbols`` / T columns:
@@ -1412,10 +1432,24 @@ held to the model like any other job.
        to three columns, (3N/4, min(N/8, 8)) on the bound with every error in every
        column of a tile, (5, 2) with one error, and from lg N = 9 up (N, 256), the
        solver's largest n - k, with up to three errors in one column.
+   * - ``long_rows_sweep``
+     - The jobs and checks of ``long_rows``, sized to the build. The (4, 2) shards are
+       one beat short of a tile of min(``half_symbols`` / 4, 2^15) columns, and the
+       RECOVER (8, 6) shards are exactly one tile of ``half_symbols`` / 8 columns.
+       Every first row must be at least 16 beats at m = 16 and 8 beats at m = 8. With
+       4,096-symbol halves the rows are 31 and 16 beats at m = 16 and 15 and 8 beats
+       at m = 8. It was shown failing on a design that wrote a run of b beats as
+       b mod 16 lines with 4,096-symbol halves at m = 16 and b mod 8 lines at m = 8.
+       At ``m16-l8-g6`` and ``m16-l4-g8`` the RECOVER, both REPAIRs and the all-zero ENCODE
+       completed OK with 15 of 31 lines written (columns 0 to 479 of 965 at an aligned
+       shard), and the RECOVER (8, 6) stopped the run on ev_wdma's run-length assertion. At
+       ``m8-l4-g7`` the RECOVER and both REPAIRs completed OK with 7 of 15 lines
+       written (columns 0 to 447 of 906 at an aligned shard), and the DELTA then
+       stopped the run on the same assertion.
 
 The points are m = 16 with 4, 8, 16 and 32 lanes and a largest lg N of 6 to 12, and
 m = 8 with the same lanes and a largest lg N of 6 and 7 (lg N is at most m - 1). That
-is 36 points and 216 runs. ``make sweep`` runs them all, building the points in
+is 36 points and 252 runs. ``make sweep`` runs them all, building the points in
 order, two at a time at ``-j2``, each point's runs following its build. It collects no
 coverage and is not part of ``make test``. A point is named like
 ``m16-l32-g9`` and keeps its build and logs in ``build/sweep/<point>``. ``make
