@@ -10,6 +10,7 @@ class ev_env;
   ev_job_model model;
   ev_scoreboard sb;
   ev_host_driver host;
+  ev_stop_watch stop_watch;
 
   // Appended to the PASS line, to say which branch a test ran
   string pass_note = "";
@@ -23,6 +24,7 @@ class ev_env;
     model = new(mem);
     sb = new(mem, model, ctrl);
     host = new(lite, mem, sb, model, ctrl);
+    stop_watch = new(axi, lite_if, ctrl, sb);
   endfunction
 
   task start();
@@ -35,6 +37,7 @@ class ev_env;
       host.irq_monitor();
       host.service();
       sideband_monitor();
+      stop_watch.run();
     join_none
   endtask
 

@@ -17,6 +17,7 @@ package ev_tb_pkg;
   `include "ev_job.svh"
   `include "ev_job_model.svh"
   `include "ev_scoreboard.svh"
+  `include "ev_stop_watch.svh"
   `include "ev_host_driver.svh"
   `include "ev_env.svh"
   `include "ev_test_base.svh"

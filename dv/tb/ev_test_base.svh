@@ -41,6 +41,7 @@ virtual class ev_test_base;
     join_any
     disable fork;
     sb.final_check();
+    env.stop_watch.final_check();
     env.report();
   endtask
 
