@@ -68,6 +68,22 @@ failed. A run that crashes, times out or does not print that line fails.
        two jobs without a record in memory have been dispatched, each queue's in ring
        order (host interface, Ordering). Read bursts are held to the same order,
        line by line.
+   * - ``ev_stop_watch``
+     - Watches the AXI4 manager and the register port itself, in every top-level
+       test. After the first SLVERR or DECERR on a read of a job's pointer list,
+       shards or new data, or on a write into one of its output shards, no AR and no
+       shard AW of that job may raise its VALID more than 16 cycles later (host
+       interface, Errors). The same bound runs from the B response of a register
+       write that sets ``Q_CTRL.ABORT``, for the job of that queue that is running
+       and for any job of the queue that then completes ABORTED (host interface,
+       Abort). A burst is the job's when one of its lines is one that the job may
+       read or write, so status-array and record writes and descriptor fetches never
+       count. We stop counting a job's bursts once its status array or its record is
+       written, because the next job may start beside the record. When the record
+       lands, every burst of the job that was open at the stop or started after it
+       must have finished. A READ_ERROR or WRITE_ERROR record also needs an error
+       response that the watch saw on the job's data, and an ABORTED record an ABORT
+       write of its queue.
 
 Expected values are computed when a job is submitted, so a test submits a job that
 reads another job's output only after that job's record has been seen.
@@ -230,6 +246,18 @@ Design review findings are named by their failing case. Shapes are written (n, k
      - SLVERR on one beat of a parity shard in mid-tile. WRITE_ERROR with that shard's
        index, then a legal job.
      -
+   * - ``write_error_stop``
+     - Shards of 2 bytes, each in a 64-byte block of its own, so that every shard
+       write is a burst of one beat. ENCODE (2048, 1024) with SLVERR on every parity
+       write, RECOVER (2114, 1090) with 400 data shards erased and SLVERR on the
+       lowest of them, and DELTA (1024, 512) with SLVERR on the first parity shard.
+       Each must complete WRITE_ERROR with DATA_WRITTEN set and the index of the shard
+       of the first error response on the bus. Its status array marks that shard
+       WRITE_ERROR, the rest of B UNRECOVERED in the RECOVER, and every other shard
+       OK. ``ev_stop_watch`` fails any burst of the job that starts more than 16
+       cycles after the error and prints how many started after it. A clean job of
+       the same type must complete OK behind each.
+     - write-out going on after the first write error
    * - ``fetch_error``
      - Queue 0: a long job, a descriptor whose fetch fails, and one more. The
        FETCH_ERROR record must come after the long job's, with tag 0 and its own
