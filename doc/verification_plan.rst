@@ -83,7 +83,8 @@ failed. A run that crashes, times out or does not print that line fails.
        lands, every burst of the job that was open at the stop or started after it
        must have finished. A READ_ERROR or WRITE_ERROR record also needs an error
        response that the watch saw on the job's data, and an ABORTED record an ABORT
-       write of its queue.
+       write of its queue. At the end of a test it prints how many jobs it saw
+       stopped and how many of their bursts started after the stop.
 
 Expected values are computed when a job is submitted, so a test submits a job that
 reads another job's output only after that job's record has been seen.

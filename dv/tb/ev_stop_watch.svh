@@ -394,8 +394,30 @@ class ev_stop_watch;
     end
   endfunction
 
-  // Late bursts of a stopped job that never completed
+  // Summary of the stops, and late bursts of a stopped job that never completed
   function void final_check();
+    int unsigned errors = 0;
+    int unsigned aborts = 0;
+    int unsigned after = 0;
+    foreach (finished[job]) begin
+      ev_stop_record state = finished[job];
+      if (state.has_error) begin
+        errors++;
+        after += state.error_after;
+      end
+      if (state.has_abort && (state.abort_running || job.seen_status == ev_pkg::CplAborted)) begin
+        aborts++;
+        after += state.abort_after;
+      end
+    end
+    if (errors + aborts != 0) begin
+      ev_tb_log::info(name, $sformatf(
+                      "%0d jobs stopped by an error response and %0d by an abort, %0d bursts started after a stop",
+                      errors,
+                      aborts,
+                      after
+                      ));
+    end
     foreach (watched[job]) begin
       ev_stop_record state = watched[job];
       if (job.forgotten || !state.has_error || state.error_late() == 0) continue;
