@@ -45,6 +45,7 @@ module ev_seq #(
     output job_ctx_t job_ctx_o,
     output logic     job_start_o,
     output logic     job_stop_o,
+    output logic     job_halt_o,
 
     // ev_rdma
     output logic       load_valid_o,
@@ -239,6 +240,7 @@ module ev_seq #(
       .bad_count_i(bad_count_i),
       .job_start_o(job_start_o),
       .job_stop_o(job_stop_o),
+      .job_halt_o(job_halt_o),
       .pointers_valid_o(pointers_valid),
       .pointers_ready_i(load_ready_i),
       .pointers_o(pointers),

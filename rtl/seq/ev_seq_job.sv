@@ -2,8 +2,10 @@
 // pointer list, and run by the runner of its type. A decode job with more than T erased
 // shards ends as INVALID after the pointer list. An abort, the first read or write error,
 // or a stripe that fails its check stops the job: new commands are held back, the offered
-// ones are let through, and one stop pulse cancels what the DMA units still hold. The job
-// ends after the drain and, when the outcome asks for it, the status array.
+// ones are let through, and one stop pulse cancels what the DMA units still hold. ev_wdma
+// also gets the stop as a level from its first cycle, because an offered write command may
+// wait for a command slot, and the write-out must not go on meanwhile. The job ends after
+// the drain and, when the outcome asks for it, the status array.
 
 module ev_seq_job #(
     parameter type job_end_t = ev_pkg::job_end_t,
@@ -41,6 +43,7 @@ module ev_seq_job #(
     // Job broadcast
     output logic job_start_o,
     output logic job_stop_o,
+    output logic job_halt_o,
 
     // Pointer list and the done streams
     output logic                       pointers_valid_o,
@@ -296,6 +299,7 @@ module ev_seq_job #(
   assign decode_o = job_valid_i && ready_q;
   assign job_start_o = start_q;
   assign job_stop_o = stop_q;
+  assign job_halt_o = (state_q == StStop);
   assign pointers_valid_o = pointers_valid_q;
   assign run_o = (state_q == StRun);
   assign record_valid_o = fail && !failed_q && fail_shard;
@@ -337,6 +341,8 @@ module ev_seq_job #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_start_o |=> !settled_q || !job_start_o)
   else $error("ev_seq_job: job start longer than one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_stop_o |-> $past(job_halt_o))
+  else $error("ev_seq_job: stop pulse without the halt before it");
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_stop_o |-> !engine_offering_i)
   else $error("ev_seq_job: stop while a command is offered");
 

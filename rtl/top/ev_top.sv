@@ -144,6 +144,7 @@ module ev_top #(
   ev_pkg::job_ctx_t job_ctx;
   logic job_start;
   logic job_stop;
+  logic job_halt;
 
   // ev_seq and ev_rdma
   logic load_valid;
@@ -267,6 +268,7 @@ module ev_top #(
       .job_ctx_o(job_ctx),
       .job_start_o(job_start),
       .job_stop_o(job_stop),
+      .job_halt_o(job_halt),
       .load_valid_o(load_valid),
       .load_ready_i(load_ready),
       .load_o(load),
@@ -455,6 +457,7 @@ module ev_top #(
       .job_ctx_i(job_ctx),
       .job_start_i(job_start),
       .job_stop_i(job_stop),
+      .job_halt_i(job_halt),
       .data_written_o(wdma_data_written),
       .idle_o(wdma_idle)
   );

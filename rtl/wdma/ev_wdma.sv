@@ -5,9 +5,10 @@
 // realigned into consecutive lines and written as one burst per 4 KiB page. A lone
 // beat becomes one burst of one or two lines. Every burst has its own ID, so up to 32
 // writes are in flight. B responses count down their command, which ends in command
-// order once its last row beat has been issued and every B has returned. The first
-// shard-write error of a job cancels its shard commands at once, as a stop does, and
-// is reported on its own without waiting for its command to end.
+// order once its last row beat has been issued and every B has returned. A stop of the
+// job (the halt level from ev_seq's first stopping cycle, or its stop pulse) and the
+// job's first shard-write error cancel its data commands at once, and the error is
+// reported on its own without waiting for its command to end.
 module ev_wdma #(
     parameter ev_pkg::ev_cfg_t Cfg = ev_pkg::EvCfgDefault,
     parameter type axi_req_t = ev_pkg::axi_req_t,
@@ -85,6 +86,7 @@ module ev_wdma #(
     input job_ctx_t job_ctx_i,
     input logic     job_start_i,
     input logic     job_stop_i,
+    input logic     job_halt_i,
 
     output logic data_written_o,
     output logic idle_o
@@ -494,7 +496,7 @@ module ev_wdma #(
   logic halt;
 
   assign fail_take = b_valid_q && b_error_q && (b_ctx.kind == ItemShard) && !fail_q && !job_start_i;
-  assign halt = job_stop_i || fail_take;
+  assign halt = job_stop_i || job_halt_i || fail_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

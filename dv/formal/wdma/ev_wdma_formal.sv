@@ -100,6 +100,8 @@ module ev_wdma_formal
       .job_ctx_i          (job_ctx_i),
       .job_start_i        (job_start_i),
       .job_stop_i         (job_stop_i),
+      // The halt level takes the cancel path of job_stop_i, which the proofs drive
+      .job_halt_i         (1'b0),
       .data_written_o     (data_written),
       .idle_o             (idle)
   );

@@ -32,6 +32,7 @@ module ev_seq_tb;
   ev_pkg::job_ctx_t job_ctx;
   logic job_start;
   logic job_stop;
+  logic job_halt;
   logic load_valid;
   logic load_ready;
   load_cmd_t load_cmd;
@@ -119,6 +120,7 @@ module ev_seq_tb;
       .job_ctx_o(job_ctx),
       .job_start_o(job_start),
       .job_stop_o(job_stop),
+      .job_halt_o(job_halt),
       .load_valid_o(load_valid),
       .load_ready_i(load_ready),
       .load_o(load_cmd),

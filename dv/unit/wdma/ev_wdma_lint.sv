@@ -43,6 +43,7 @@ module ev_wdma_lint
     input  ev_pkg::job_ctx_t        job_ctx_i,
     input  logic                    job_start_i,
     input  logic                    job_stop_i,
+    input  logic                    job_halt_i,
     output logic                    data_written_o,
     output logic                    idle_o,
 
@@ -96,6 +97,7 @@ module ev_wdma_lint
       .job_ctx_i          (job_ctx_i),
       .job_start_i        (job_start_i),
       .job_stop_i         (job_stop_i),
+      .job_halt_i         (job_halt_i),
       .data_written_o     (data_written_o),
       .idle_o             (idle_o)
   );
