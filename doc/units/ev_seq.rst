@@ -565,6 +565,9 @@ then goes through ``STOP``. The loader, runner and pass
 generator offer nothing new, a load or write command that is already offered
 waits for its ready (a valid never drops without a handshake), and then
 ``job_stop_o`` pulses, which cancels every command that the DMA units still hold.
+``job_halt_o`` is high in every cycle of ``STOP``, and ev_wdma cancels its data
+commands on it already, so an offered write command that waits for a command slot does
+not keep the write-out going until a slot retires.
 A pass that is offered is also handed over, and any pass in ev_xform runs to its
 ``pass_done``. ev_wdma keeps taking and discarding the beats of
 a write-out pass after the stop. Dones that arrive after the stop are ignored, and
@@ -773,6 +776,9 @@ Every struct type is a type parameter, filled by ev_top from
    * - ``job_start_o``, ``job_stop_o``
      - out
      - One-cycle pulses at job start and at an abort or first error.
+   * - ``job_halt_o``
+     - out
+     - High in every cycle of ``STOP``, the cycle before ``job_stop_o`` included.
    * - ``load_valid_o``, ``load_ready_i``, ``load_o``
      - out
      - Load commands to ev_rdma (``load_cmd_t``).

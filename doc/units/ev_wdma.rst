@@ -140,7 +140,11 @@ Stop and errors
 ---------------
 
 ``job_stop_i`` cancels every WriteRows and WriteZeroRows command accepted up to and
-including that cycle. Their remaining row beats are dropped in every stage, and no
+including that cycle. ``job_halt_i`` is high from the first cycle of ev_seq's stop to the
+cycle before the stop pulse, and cancels the same commands in every cycle that it is
+high, those accepted while it is high included. A write command that ev_seq offered
+before its stop can wait for a free slot, and without the halt the slots ahead of it
+would be written out in full before the stop pulse. Their remaining row beats are dropped in every stage, and no
 AW of theirs is loaded after the cycle of the stop. The stages learn of the stop from
 the cancel flag of the command's slot, a register set by the stop, so an AW can still
 be loaded in the cycle of the stop itself. That burst counts as started like any other
@@ -446,6 +450,9 @@ Ports
    * - ``job_ctx_i``, ``job_start_i``, ``job_stop_i``
      - in
      - Job context, start pulse, stop pulse from ev_seq.
+   * - ``job_halt_i``
+     - in
+     - High while ev_seq is stopping the job, up to its stop pulse.
    * - ``data_written_o``
      - out
      - A shard write burst of the job has been issued.
