@@ -155,7 +155,11 @@ so OKAY beats that pass the lookup in those two cycles are still written to the
 scratchpad. This does no harm, because ev_seq ends the job on the error. The state
 clears at the next ``job_start_i`` or ``job_stop_i``. The index is the
 list index of the shard, 0xFFFE for the pointer list and 0xFFFD for the DELTA new
-data. An error on a descriptor fetch only sets ``error`` in the descriptor response.
+data. The failure also leaves at once: ``read_fail_valid_o`` pulses for one cycle, the
+cycle after the slots are failed, with the index on ``read_fail_index_o``. A failed
+command's ``load_done`` waits for every read of it that is outstanding, often hundreds
+of cycles, and ev_seq must stop the job's write-out long before that. An error on a
+descriptor fetch only sets ``error`` in the descriptor response.
 
 ``idle_o`` is high when no command is queued or executing, no ID is busy and every
 pipeline stage is empty. It is an AND of state registers, so it is low in the cycle
@@ -372,6 +376,9 @@ Ports
    * - ``load_done_valid_o``, ``load_done_o``
      - out
      - One pulse per command not cancelled, in command order (``load_done_t``).
+   * - ``read_fail_valid_o``, ``read_fail_index_o``
+     - out
+     - First read error of the job, a one-cycle pulse with its index (16 bits).
    * - ``spad_wr_valid_o``, ``spad_wr_ready_i``, ``spad_wr_o``
      - out, in, out
      - Row beat into the DMA half of ev_spad (``spad_wr_t``), partial by

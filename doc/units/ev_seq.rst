@@ -553,7 +553,10 @@ Errors, abort and drain
 
 A load or write done with its error bit set records the status (READ_ERROR or
 WRITE_ERROR) and the list index that ev_rdma or ev_wdma reports, unless a status is
-already recorded. A shard-write error does not wait for its command's done. ev_wdma
+already recorded. A read error does not wait for the load done either. ev_rdma pulses
+``read_fail_valid_i`` with the index as soon as it fails the job's commands, and ev_seq
+takes it as an error on a load done. A shard-write error does not wait for its command's
+done. ev_wdma
 pulses ``write_fail_valid_i`` with the shard's list index two cycles after the error
 response, and ev_seq takes it exactly as it would take an error on a write done: the
 status becomes WRITE_ERROR with that index, the shard gets its WRITE_ERROR mark in the
@@ -794,6 +797,10 @@ Every struct type is a type parameter, filled by ev_top from
    * - ``write_done_valid_i``, ``write_done_i``
      - in
      - Write done from ev_wdma, one per command in order (``write_done_t``).
+   * - ``read_fail_valid_i``, ``read_fail_index_i``
+     - in
+     - First read error of the job from ev_rdma, a one-cycle pulse with its index
+       (16 bits).
    * - ``write_fail_valid_i``, ``write_fail_index_i``
      - in
      - First shard-write error of the job from ev_wdma, a one-cycle pulse with the

@@ -50,6 +50,10 @@ module ev_rdma #(
     output logic       load_done_valid_o,
     output load_done_t load_done_o,
 
+    // First read error of the job
+    output logic                               read_fail_valid_o,
+    output logic [ev_pkg::ShardIndexWidth-1:0] read_fail_index_o,
+
     // Scratchpad write port
     output logic     spad_wr_valid_o,
     input  logic     spad_wr_ready_i,
@@ -542,6 +546,19 @@ module ev_rdma #(
   end
   assign fail_now   = err_event_q && !err_q && !job_stop_i && !job_start_i;
   assign job_failed = err_q && !job_stop_i && !job_start_i;
+
+  // The first error also leaves at once, a cycle after it fails the slots, because its
+  // load_done waits for every read of the head command and the job must stop its
+  // write-out long before that
+  logic fail_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fail_valid_q <= 1'b0;
+    else fail_valid_q <= fail_now;
+  end
+
+  assign read_fail_valid_o = fail_valid_q;
+  assign read_fail_index_o = err_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

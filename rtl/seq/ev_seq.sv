@@ -67,6 +67,10 @@ module ev_seq #(
     input  logic         wdma_idle_i,
     input  logic         wdma_data_written_i,
 
+    // First read error from ev_rdma
+    input logic                               read_fail_valid_i,
+    input logic [ev_pkg::ShardIndexWidth-1:0] read_fail_index_i,
+
     // First shard-write error from ev_wdma
     input logic                               write_fail_valid_i,
     input logic [ev_pkg::ShardIndexWidth-1:0] write_fail_index_i,
@@ -251,6 +255,8 @@ module ev_seq #(
       .write_error_i(write_done_i.error),
       .write_error_index_i(write_done_i.error_index),
       .write_fail_valid_i(write_fail_valid_i),
+      .read_fail_valid_i(read_fail_valid_i),
+      .read_fail_index_i(read_fail_index_i),
       .write_fail_index_i(write_fail_index_i),
       .run_o(run),
       .engine_done_i(engine_done),

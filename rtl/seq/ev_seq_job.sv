@@ -56,6 +56,8 @@ module ev_seq_job #(
     input  logic                       write_error_i,
     input  logic      [IndexWidth-1:0] write_error_index_i,
     input  logic                       write_fail_valid_i,
+    input  logic                       read_fail_valid_i,
+    input  logic      [IndexWidth-1:0] read_fail_index_i,
     input  logic      [IndexWidth-1:0] write_fail_index_i,
 
     // ENCODE loader, runner and pass generator
@@ -118,6 +120,7 @@ module ev_seq_job #(
 
   // First error or abort of the running job
   logic load_error;
+  logic [IndexWidth-1:0] load_error_index;
   logic write_error;
   logic abort;
   logic fail;
@@ -127,7 +130,10 @@ module ev_seq_job #(
   logic pointer_error;
 
   always_comb begin
-    load_error = load_done_valid_i && load_error_i;
+    // ev_rdma reports the first read error as soon as it fails the job's commands, and
+    // again in the load_done of each failed command
+    load_error = read_fail_valid_i || (load_done_valid_i && load_error_i);
+    load_error_index = read_fail_valid_i ? read_fail_index_i : load_error_index_i;
     // ev_wdma reports a shard-write error as soon as it has the B, and the write_done
     // error stays for the status array and for any command that ends with one
     write_error = write_fail_valid_i || (write_done_valid_i && write_error_i);
@@ -141,11 +147,11 @@ module ev_seq_job #(
       if (load_error) begin
         // ev_rdma may report a pointer-list error on the first command after
         // LoadPointers, so the index code counts as well as the state
-        pointer_error = (state_q == StPointers) || (load_error_index_i == ev_pkg::PtrListError);
+        pointer_error = (state_q == StPointers) || (load_error_index == ev_pkg::PtrListError);
         fail = 1'b1;
         fail_status = ev_pkg::CplReadError;
-        fail_index = pointer_error ? ev_pkg::PtrListError : load_error_index_i;
-        fail_shard = !pointer_error && (load_error_index_i != ev_pkg::DeltaDataError);
+        fail_index = pointer_error ? ev_pkg::PtrListError : load_error_index;
+        fail_shard = !pointer_error && (load_error_index != ev_pkg::DeltaDataError);
       end else if (write_error) begin
         fail = 1'b1;
         fail_status = ev_pkg::CplWriteError;

@@ -161,6 +161,8 @@ module ev_top #(
   logic write_done_valid;
   write_done_t write_done;
   logic write_fail_valid;
+  logic read_fail_valid;
+  logic [ev_pkg::ShardIndexWidth-1:0] read_fail_index;
   logic [ev_pkg::ShardIndexWidth-1:0] write_fail_index;
   logic status_valid;
   logic status_ready;
@@ -281,6 +283,8 @@ module ev_top #(
       .write_done_valid_i(write_done_valid),
       .write_done_i(write_done),
       .write_fail_valid_i(write_fail_valid),
+      .read_fail_valid_i(read_fail_valid),
+      .read_fail_index_i(read_fail_index),
       .write_fail_index_i(write_fail_index),
       .status_valid_o(status_valid),
       .status_ready_i(status_ready),
@@ -380,6 +384,8 @@ module ev_top #(
       .load_i(load),
       .load_done_valid_o(load_done_valid),
       .load_done_o(load_done),
+      .read_fail_valid_o(read_fail_valid),
+      .read_fail_index_o(read_fail_index),
       .spad_wr_valid_o(spad_wr_valid),
       .spad_wr_ready_i(spad_wr_ready),
       .spad_wr_o(spad_wr),
@@ -684,6 +690,7 @@ module ev_top #(
     unit_active[ev_pkg::GateTwid] = twid_req_valid;
     unit_active[ev_pkg::GateXform] = xform_busy || pass_valid;
     unit_active[ev_pkg::GateSeq] = !seq_idle || job_valid || job_abort || load_done_valid ||
+        read_fail_valid ||
         write_done_valid || write_fail_valid || pass_done_valid || loc_done_valid ||
         kes_done_valid || loc_pass_valid || kes_pass_valid || pbuf_req_valid;
     unit_active[ev_pkg::GateLoc] = loc_busy || loc_cmd_valid || loc_coef_valid ||
@@ -791,7 +798,8 @@ module ev_top #(
       job_start || job_stop |-> gate_en[ev_pkg::GateRdma])
   else $error("ev_top: a valid reaches ev_rdma with its clock gated");
   rdma_gated_out_a : assert property (@(posedge clk_i) disable iff (!rst_n)
-      (fetch_rsp_valid && fetch_rsp_ready) || load_done_valid || (spad_wr_valid && spad_wr_ready) ||
+      (fetch_rsp_valid && fetch_rsp_ready) || load_done_valid || read_fail_valid ||
+      (spad_wr_valid && spad_wr_ready) ||
       ptr_rsp_valid || (m_axi_req_o.ar_valid && m_axi_rsp_i.ar_ready) ||
       (m_axi_rsp_i.r_valid && m_axi_req_o.r_ready) |-> gate_en[ev_pkg::GateRdma])
   else $error("ev_top: an ev_rdma output moves with its clock gated");
@@ -828,7 +836,8 @@ module ev_top #(
   else $error("ev_top: an ev_xform output moves with its clock gated");
 
   seq_gated_in_a : assert property (@(posedge clk_i) disable iff (!rst_n)
-      job_valid || job_abort || load_done_valid || write_done_valid || write_fail_valid ||
+      job_valid || job_abort || load_done_valid || read_fail_valid || write_done_valid ||
+      write_fail_valid ||
       pass_done_valid || pbuf_req_valid || loc_pass_valid || kes_pass_valid || loc_done_valid ||
       kes_done_valid |-> gate_en[ev_pkg::GateSeq])
   else $error("ev_top: a valid reaches ev_seq with its clock gated");

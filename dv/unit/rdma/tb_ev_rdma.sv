@@ -49,6 +49,8 @@ module tb_ev_rdma;
       .load_i           (unit_if.load),
       .load_done_valid_o(unit_if.load_done_valid),
       .load_done_o      (unit_if.load_done),
+      .read_fail_valid_o(),
+      .read_fail_index_o(),
       .spad_wr_valid_o  (unit_if.spad_wr_valid),
       .spad_wr_ready_i  (unit_if.spad_wr_ready),
       .spad_wr_o        (unit_if.spad_wr),

@@ -125,6 +125,8 @@ module ev_seq_stop_tb;
       .write_done_valid_i(1'b0),
       .write_done_i('0),
       .write_fail_valid_i(1'b0),
+      .read_fail_valid_i(1'b0),
+      .read_fail_index_i('0),
       .write_fail_index_i('0),
       .status_valid_o(status_valid),
       .status_ready_i(1'b1),

@@ -133,6 +133,9 @@ module ev_seq_tb;
       .write_done_valid_i(write_done_valid),
       .write_done_i(write_done),
       .write_fail_valid_i(write_fail_valid),
+      // The agents report read errors in load_done only, the later of the two reports
+      .read_fail_valid_i(1'b0),
+      .read_fail_index_i('0),
       .write_fail_index_i(write_fail_index),
       .status_valid_o(status_valid),
       .status_ready_i(status_ready),
