@@ -148,9 +148,12 @@ Constraints
      - ``BUFx2_ASAP7_75t_R``
    * - Output load
      - 4 fF
-   * - ``rst_ni``
+   * - ``rst_ni`` of the block (``ev_top`` and the top layout part)
      - False path. It is asynchronous and is released only through the reset
        synchronizer.
+   * - ``rst_ni`` of every other layout part
+     - A cut input like any other, with the cut budget. It is the synchronizer's output,
+       and the recovery and removal checks of the part's reset pins are timed from it.
 
 The port budgets assume the AXI fabric and the register bus are registered on their
 side. A path from an input straight to an output gets the 1,111 ps left between the
@@ -221,7 +224,9 @@ data pins are timed. Register-to-register paths are reported on their own, besid
 worst path of any kind.
 
 After routing, the clock is propagated through the real tree and the parasitics come
-from OpenRCX extraction of the routed design. Every check is on, resets included.
+from OpenRCX extraction of the routed design. Every check is on. In every layout part
+but the top one the reset input is timed like a data input, so the recovery and removal
+checks of every asynchronous reset pin are in the figures.
 
 Results after synthesis
 -----------------------
@@ -1037,6 +1042,13 @@ the AXI ports of ``rdma`` and ``wdma``, which pass them on to ``rdma_ret``,
 of ``xform``, which comes from the transposer. After synthesis ``loc`` meets its
 pass-through wires with +87 ps and ``xform`` its beat port with +100 ps at the slow
 corner.
+
+The reset is timed at a cut like data. ``ev_top`` wires the output of the reset
+synchronizer, a flop in the top part, to ``rst_ni`` of every unit, so a part's
+``rst_ni`` has the budget of an own port, and the pass-through share where the part
+passes it on to a nested part. Its release must then meet the recovery and removal
+checks at every reset pin of the part, as a data input meets setup and hold. Only the
+block's own ``rst_ni``, at ``ev_top`` and the top part, is a false path.
 
 Every cut port of a part is timed against the clock at one of the part's own flops,
 the first standard-cell flop by name (``-reference_pin`` in the SDC), and not against

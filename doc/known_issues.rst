@@ -213,6 +213,35 @@ Weaknesses found by review
 
    * - Item
      - Reason
+   * - Depth of the write-error proof
+     - ``formal-wdma-fail`` is bounded at 20 cycles, and its earliest error B comes at
+       step 15, so the proof covers only about five cycles after the error. Deeper
+       runs took about 200 s for step 20 alone. When the task finds a failure, SymbiYosys
+       stops with an error while it writes the trace, so the target fails without a
+       trace.
+   * - Halt and read fail events in the unit tests
+     - The wdma unit testbench holds ``job_halt_i`` low, and the seq unit testbenches hold
+       ``read_fail_valid_i`` low, so both are exercised at the top level only
+       (``delta_errors`` and the stop watch of every top-level test, and mutant row 97
+       for the halt).
+   * - Stop watch by address
+     - The stop watch of the top-level tests assigns a burst to a job by its address. A
+       job that shares buffers with an aborted job, or with a stopped job that has
+       ``STATUS_EN`` off, and starts before that job's record lands, could be blamed for
+       its bursts. No test does this.
+   * - Scoreboard of written shards
+     - The end-of-job check compares memory with the model, so a byte that already held
+       the right value counts as written, and ``DATA_WRITTEN`` is checked only against
+       any shard burst being issued. ``long_rows`` and ``long_rows_sweep`` also check
+       the write strobes of every output byte and of the 64 bytes on either side of
+       each output shard, the other tests do not. An RTL assertion stops the run, so
+       the jobs after it in the same test are not checked.
+   * - Outcome sentences and the stop bound
+     - The host interface allows a read or new write burst up to 16 cycles after an
+       error response or the ABORT write's B, while its Outcomes table still says of an
+       abort while a tile is computed that nothing more is read or written, and of a
+       shard read error that no tile is written after the error. The 16-cycle bound is
+       what the design meets and the stop watch checks.
    * - REPAIR beyond its bound
      - The requirements say REPAIR outside 2e + f <= n - k either corrects or fails.
        No decoder can promise that, because a column can lie closer to another

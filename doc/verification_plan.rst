@@ -1856,7 +1856,8 @@ the target. Depths count clock cycles from the start of reset.
      - 300 s
    * - ``formal-wdma``
      - ev_wdma of the layout build, inputs free, shard and status data zero
-     - ``bmc`` (abc bmc3, 20), ``data`` (abc bmc3, 13), ``cover`` (smtbmc yices, 20)
+     - ``bmc`` (abc bmc3, 20), ``data`` (abc bmc3, 13), ``fail`` (abc bmc3, 20),
+       ``cover`` (smtbmc yices, 20)
      - 900 s
    * - ``formal-fix``
      - ev_fix of the default build, inputs free
@@ -1990,6 +1991,17 @@ and that the memory answers the record's write only after its W beat
 proof. Data lies below 2^62 and records above 2^63, so that an AW to the record's line
 is the record's. In simulation a data write to an open record's line would be a fault
 of the test.
+
+The task ``fail`` checks the shard-write error stop with ``ev_wdma_fail_props``. After
+the first SLVERR or DECERR B of a shard write since the job start, no new shard AW is
+presented later than two cycles after it (``fail_no_late_aw``), and
+``write_fail_valid_o`` is high exactly two cycles after that B and at no other time
+(``fail_in_time``). Shards lie below 2^61 and the status array at 2^62 in this task, so
+that the three kinds of write are told apart by address. It is bounded at 20 cycles,
+and the earliest error B is at step 15, so it covers only the first few cycles after
+the error. A planted fault in which the error does not cancel the commands fails it at
+step 18. ``job_halt_i`` is held low in the proofs, since it takes the cancel path of
+``job_stop_i``, which they drive.
 
 Doorbell to completion
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2176,6 +2188,11 @@ time in seconds. The ``pdr_q2_r2`` tasks are unbounded.
      - 20
      - PASS (125 / 72)
      - PASS (108 / 51)
+   * - ``formal-wdma-fail``
+     - abc bmc3
+     - 20
+     - not in that run
+     - PASS (55 / 57), ``make formal-wdma`` on its own with two jobs
    * - ``formal-bank-map``
      - smtbmc yices
      - none

@@ -26,7 +26,7 @@ shards, n - k a power of two and k/n of at least 0.5.
 | REPAIR (errors and erasures, n - k up to 256) | built, tested at the top level (within and beyond the bound, solve limit, abort and reset in a solve) |
 | VERIFY (syndromes, suspects located per failing column, n - k above 256 from the top 256 syndromes) | built, tested at the top level (clean stripes, bad shards within and beyond the bound, a solve that would take the suspects past n - k, abort in a solve); JOBS reads 0x3E |
 | Eight rings, weighted round-robin, completion ring, interrupt coalescing, abort | built, tested |
-| Descriptor validation, read and write errors, fetch errors, reset in traffic | built, tested |
+| Descriptor validation, read and write errors, fetch errors, reset in traffic | built, tested; every top-level test checks that no read or new write burst of a job starts more than 16 cycles after its first error response or the ABORT write's B |
 | Clock enable per unit, idle gating, Q-channel quiesce with retention, wake on doorbell | built (ev_pwr, QREQn through a two-flop synchronizer), tested at the top level with the clock stopped, every handshake count checked exactly |
 | m = 8 and 16, 4 to 32 lanes, maximum lg n 6 to 12 | ENCODE, DELTA, VERIFY, RECOVER, REPAIR and descriptor validation pass at the three points of `sweep-ci`. `make sweep` ran to its end on `062986b`: all 216 runs at its 36 points passed; that tree is before the registers added to ev_spad's DMA readys and ev_seq's buffer port, on which `sweep-ci` and the `m8-l4-g7` job runs pass |
 
@@ -73,7 +73,7 @@ block. The register header for software is `sw/ev_regs.h`. The specification is 
 | `make elab` | Yosys elaboration of both builds: no unintended latch, loop, undriven or multiply driven net |
 | `make -j8 mutants` | deliberate one-line RTL faults (test bugs planted in a copy of the tree), each run against the test that must catch it |
 | `make coverage` | runs `make test` with line, branch and cover-point collection and reports each unit and the whole block against 90 %; a shortfall fails unless `dv/cov/known_shortfalls.txt` lists it |
-| `make formal` | every SymbiYosys proof: bank map, ev_seq_route ownership, the ev_wdma stop proof (bounded at 20 cycles, record data at 13) and its cover, and every ring task |
+| `make formal` | every SymbiYosys proof: bank map, ev_seq_route ownership, the ev_wdma stop proof (bounded at 20 cycles, record data at 13), its write-error stop (bounded at 20 cycles) and its cover, and every ring task |
 | `make formal-ci` | the same proofs, with `bmc_q2_r4` bounded at 36 cycles instead of 40, eight at a time with the longest first, each with a CPU-time limit; a failed, undecided or timed-out task fails it |
 | `make sweep` | top-level ENCODE, DELTA, VERIFY, RECOVER, REPAIR and descriptor validation on random stripes sized to the build, at every point of m in {8, 16}, lanes in {4, 8, 16, 32} and maximum lg n 6 to 12 (6 to 7 for m = 8); `make test` runs the subset `sweep-ci`: m = 8 with 4 lanes and lg n 7, m = 16 with 32 lanes and lg n 9, m = 16 with 8 lanes and lg n 6 |
 | `make synth`, `make pnr` | synthesis of the default build module by module, and the layout build laid out part by part through the OpenROAD flow on ASAP7, outside CI |
