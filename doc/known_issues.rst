@@ -219,11 +219,16 @@ Weaknesses found by review
        runs took about 200 s for step 20 alone. When the task finds a failure, SymbiYosys
        stops with an error while it writes the trace, so the target fails without a
        trace.
-   * - Halt and read fail events in the unit tests
-     - The wdma unit testbench holds ``job_halt_i`` low, and the seq unit testbenches hold
-       ``read_fail_valid_i`` low, so both are exercised at the top level only
-       (``delta_errors`` and the stop watch of every top-level test, and mutant row 97
-       for the halt).
+   * - Halt of ev_wdma not reached
+     - ev_seq holds ev_wdma's data commands cancelled from the first cycle of a stop
+       (``job_halt_i``), because an offered write command may wait there for one of four
+       busy command slots, and without the halt those slots would be written out in full
+       before the stop pulse. No test reaches that state: mutant row 97, which drops the
+       halt, survives ``delta_errors``, ``stop_states_delta`` and ``stop_states_encode``
+       and is waived. The wdma unit testbench holds ``job_halt_i`` low, and the seq unit
+       testbenches hold ``read_fail_valid_i`` low, so the read fail event is exercised at
+       the top level only (``delta_errors`` and the stop watch of every top-level
+       test).
    * - Stop watch by address
      - The stop watch of the top-level tests assigns a burst to a job by its address. A
        job that shares buffers with an aborted job, or with a stopped job that has
