@@ -1455,23 +1455,30 @@ Routed parts
 ``make pnr-report`` reads the summary that ``make pnr-part-timing-PART`` writes for
 every part after routing (timing with the propagated clock and parasitics extracted by
 OpenRCX) and prints one row per part. Utilization is cells and macros over the core
-area, and the DRC count is the detailed router's last. The script also checks that the
-routed timing report holds paths of both corners and that the router's own violation
-report (``5_route_drc.rpt``) lists as many violations as the summary counts. A part
-without a summary gets a row of dashes. Any missing report or figure, unparsed line,
-negative slack, unrouted net or DRC violation makes the row and the target fail. We
-checked this on hand-made summaries: a part with none, one with -158 ps of WC setup,
-one with two DRC violations and an extra line, one without its BC hold figure and one
-whose timing report had no BC paths each failed, and a clean one passed.
+area, and the DRC count is the detailed router's last. The summary gives the worst
+recovery and removal slack of the asynchronous reset pins at both corners, and a part
+whose reset was never timed has no such path, so its row lacks the figures and fails.
+The script also checks that the routed timing report holds paths of both corners and
+that the router's own violation report (``5_route_drc.rpt``) lists as many violations
+as the summary counts. A part without a summary gets a row of dashes. Any missing
+report or figure, unparsed line, negative slack, unrouted net or DRC violation makes
+the row and the target fail. We checked this on hand-made summaries: a part with none,
+one with -158 ps of WC setup, one with two DRC violations and an extra line, one
+without its BC hold figure and one whose timing report had no BC paths each failed,
+and a clean one passed. The routed summary of ``twid`` without its WC recovery line,
+and with -3 ps of BC removal, failed as well.
 
-On ``b0e5b16`` the layout ran two parts at a time with ``SYN_THREADS=3`` each, on a
-machine loaded 9 to 18 on eight cores, for about 75 minutes. The parts that were
-synthesized before keep their netlist, so the flow starts at the floorplan.
-``make pnr-part-twid`` passed every check in 68 minutes, and ``make pnr-report`` gives:
+The parts below ran under the SDC of ``173786f``, in which ``rst_ni`` of every part
+but the top one is a cut input and the recovery and removal checks at every
+asynchronous reset pin are on (see Constraints). Their netlists come from
+``173786f``, ``650848d`` or ``9ed9c49``, whose RTL of these units is that of the current
+tree, and their figures from the timing script of the current tree. Two parts ran at a
+time with ``SYN_THREADS=3``, beside simulation builds that kept the load at 5 to 10 on
+eight cores. ``make pnr-report`` gives:
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 8 8 8 9 8 9 8 6 9 17
+   :widths: 13 7 6 6 7 7 7 7 8 8 5 7 12
 
    * - Part
      - Cells
@@ -1481,281 +1488,161 @@ synthesized before keep their netlist, so the flow starts at the floorplan.
      - WC hold
      - BC setup
      - BC hold
+     - WC recovery
+     - BC removal
      - DRC
      - Unrouted
      - Result
    * - ``twid``
-     - 4,932
+     - 4,936
      - 0
      - 38.5 %
-     - 921
-     - 60
-     - 1,110
-     - 50
+     - +788
+     - +53
+     - +1,039
+     - +22
+     - +1,163
+     - +22
      - 0
      - 0
      - PASS
    * - ``fix``
-     - 11,805
+     - 11,835
      - 0
-     - 42.9 %
-     - 722
-     - 35
-     - 1,020
-     - 42
+     - 43.0 %
+     - +565
+     - +38
+     - +935
+     - +19
+     - +1,070
+     - +31
      - 0
      - 0
      - PASS
    * - ``loc_forney``
-     - 12,594
+     - 12,554
      - 0
      - 40.6 %
-     - 604
-     - 43
-     - 984
-     - 31
+     - +450
+     - +38
+     - +886
+     - +17
+     - +949
+     - +24
      - 0
      - 0
      - PASS
    * - ``loc_deriv``
-     - 10,767
+     - 10,786
      - 0
      - 40.2 %
-     - 543
-     - 63
-     - 915
-     - 29
-     - 0
-     - 0
-     - PASS
-   * - ``loc_scale_table``
-     - 13,150
-     - 0
-     - 41.0 %
-     - 440
-     - 52
-     - 895
-     - 51
-     - 0
-     - 0
-     - PASS
-   * - ``rdma_align``
-     - 16,019
-     - 0
-     - 44.7 %
-     - 239
-     - 37
-     - 798
-     - 36
-     - 0
-     - 0
-     - PASS
-   * - ``rdma_ret``
-     - 21,403
-     - 0
-     - 33.9 %
-     - 401
-     - 47
-     - 863
-     - 38
-     - 0
-     - 0
-     - PASS
-   * - ``xform``
-     - 25,233
-     - 0
-     - 34.2 %
-     - 61
-     - 42
-     - 103
-     - 19
-     - 0
-     - 0
-     - PASS
-   * - ``xform_transpose``
-     - 11,126
-     - 16
-     - 30.2 %
-     - 255
-     - 72
-     - 741
-     - 48
-     - 0
-     - 0
-     - PASS
-   * - ``kes_lambda``
-     - 22,626
-     - 0
-     - 39.3 %
-     - 848
-     - 76
-     - 1,048
-     - 22
-     - 0
-     - 0
-     - PASS
-   * - ``wdma_issue``
-     - 27,668
-     - 0
-     - 44.7 %
-     - 207
-     - 59
-     - 720
-     - 32
-     - 0
-     - 0
-     - PASS
-   * - ``wdma_addr``
-     - 25,134
-     - 0
-     - 44.5 %
-     - 488
-     - 56
-     - 872
-     - 22
-     - 0
-     - 0
-     - PASS
-   * - ``kes``
-     - 26,065
-     - 16
-     - 32.4 %
-     - 293
-     - 70
-     - 738
-     - 13
+     - +430
+     - +47
+     - +880
+     - +20
+     - +1,040
+     - +20
      - 0
      - 0
      - PASS
    * - ``loc_forney_table``
-     - 23,144
+     - 22,885
      - 0
-     - 41.2 %
-     - 439
-     - 67
-     - 881
-     - 36
+     - 41.0 %
+     - +249
+     - +55
+     - +768
+     - +24
+     - +1,153
+     - +24
      - 0
      - 0
      - PASS
-   * - ``seq``
-     - 37,408
+   * - ``rdma_align``
+     - 15,577
+     - 0
+     - 43.9 %
+     - +158
+     - +37
+     - +750
+     - +18
+     - +726
+     - +21
+     - 0
+     - 0
+     - PASS
+   * - ``xform_transpose``
+     - 10,556
      - 16
-     - 33.2 %
-     - 164
-     - 46
-     - 753
-     - 10
+     - 29.9 %
+     - +310
+     - +80
+     - +795
+     - +14
+     - +1,036
+     - +33
+     - 0
+     - 0
+     - PASS
+   * - ``kes_lambda``
+     - 22,432
+     - 0
+     - 39.1 %
+     - +699
+     - +29
+     - +994
+     - +10
+     - +980
+     - +10
+     - 0
+     - 0
+     - PASS
+   * - ``kes``
+     - 23,732
+     - 16
+     - 31.5 %
+     - +44
+     - +43
+     - +92
+     - +12
+     - +1,146
+     - +27
      - 0
      - 0
      - PASS
 
-Slack is in ps. ``twid`` ran on ``b0e5b16``, ``fix``, ``loc_forney``, ``loc_deriv`` and
-``loc_scale_table`` on ``888b4e9``, whose ev_fix and ev_loc are the RTL of the current
-tree, and ``rdma_align`` and ``rdma_ret`` on ``6856268``, whose ev_rdma_align and
-ev_rdma_ret logic is unchanged since. These seven ran before the hold budget at the
-cuts (see Budgets at a cut), with a minimum output delay of 0 on every port, so their
-hold figures do not yet include the sender's share. ``xform``, ``xform_transpose``,
-``kes_lambda``, ``wdma_issue``, ``wdma_addr``, ``kes`` and ``loc_forney_table`` ran with it, on ``6fc36e9`` to ``be2c269``, whose RTL
-of these units is that of the current tree. The die of ``twid`` is 43 um square, and the detailed router needed seven
-iterations to go from 2,109 violations to none, 45 minutes of the 68. Its worst setup path runs from the request input ``twid_req_i``, which
-now arrives at 55 % of the cycle (50 % on ``6c7f056``, where the part had +1,614 ps),
-into ``point_q``. Register to register it has +1,786 ps.
+Slack is in ps. Every part has its hold, recovery and removal repaired by the flow
+after clock tree synthesis, with the same 20 ps margin. In ``xform_transpose``, for
+example, the resizer put three hold buffers on the reset input, and its worst removal
+path at the fast corner has +33 ps. The reset budget at a cut is the data budget, 55 % of the
+cycle outside the part, and every part meets recovery with more than 700 ps to spare.
 
-On ``888b4e9`` ``make pnr-part-fix`` and ``make pnr-part-loc_forney`` ran side by side
-with ``SYN_THREADS=3`` on a machine loaded 15 to 40, and took 138 and 142 minutes.
-Detailed routing of ``fix`` went from 1,760 violations to 143 after one iteration and
-then to none, and that of ``loc_forney`` from 2,444 to none. ``loc_deriv`` and ``loc_scale_table`` followed and passed, the latter in 137 minutes,
-119 of them in detailed routing (3,844 violations after the first iteration, none at the
-end, 6.3 GB at its peak). ``xform_transpose`` stopped in macro placement (MPL-0065).
+Each part took 13 to 48 minutes from synthesis to the routed timing, and its detailed
+router peaked between 2.8 GB (``twid``) and 11.3 GB (``kes``). ``kes`` has +44 ps of WC
+setup, against +293 ps in its layout under the earlier SDC. We have not looked at its
+worst path.
 
-``make pnr-part-xform`` on ``062986b`` routed the part with no DRC violation and no
-unrouted net, but with -4,250 ps of setup and -4,916 ps of hold slack at the slow
-corner. Clock tree synthesis had built no tree (CTS-0105, then "found 0 clock nets"):
-the part passed its clock on to the transposer through an output port, the port
-buffering at placement put a buffer on the clock net, and the tool took that net as a
-tree already built. The launching flops of the worst path saw the clock 3,406 ps late
-with a slew of 10.8 ns. ``syn/partition.tcl`` now leaves the clock of a nested part out
-of the parent's ports, because in the assembled layout every part takes its clock from
-the tree and not through its parent. This concerns the six parts with nested parts
-(``top``, ``xform``, ``rdma``, ``wdma``, ``loc`` and ``kes``), of which only ``xform``
-had run. The netlist of ``xform`` now lacks only that port, and the part has not been
-laid out again.
+These parts were routed before under the earlier SDC, with ``rst_ni`` a false path in
+every part, and have not been laid out again: ``seq`` (37,408 cells with 16 macros in a
+grid, +164 ps WC setup, +10 ps BC hold, on ``789cf7b``, with its cut ports timed
+against a reference flop), and, with the cut ports timed against ``clk_i`` at the
+part's pin, ``xform`` (25,233 cells, +61 ps, +19 ps), ``wdma_issue`` (27,668, +207 ps,
++32 ps), ``loc_scale_table`` (13,150, +440 ps, +51 ps) and ``rdma_ret`` (21,403,
++401 ps, +38 ps). Their reset was not timed, and ev_seq has changed since (the halt of
+ev_wdma and the read and write fail events), so these figures are not of the current
+tree under the current SDC.
 
-On ``6856268`` ``make pnr-part-rdma_align`` passed in 95 minutes, beside ``rdma_ret`` and
-other builds that kept the load at 10 to 20. It is the first part laid out since the
-flops at the cuts went in. Its detailed router went from 3,452 violations to 682, 388,
-7 and none in five iterations. The worst setup path at the slow corner (+239 ps) starts
-at an input port, and register to register the part has +1,042 ps.
-``make pnr-part-rdma_ret`` ran beside it and passed in 143 minutes, its router going from
-2,614 violations to 216, 94 and none. It has +401 ps of WC setup, +1,495 ps register to
-register.
-
-With the hold budget at the cuts and the macro grid, on a machine otherwise idle at
-first and later loaded 8 to 15 by other builds, two parts ran at a time with
-``SYN_THREADS=4``. ``make pnr-part-xform_transpose`` passed in 21 minutes. This was
-the third layout of the transposer, and the first with its macros in a grid of two
-rows of eight on a 120 um core (see Floorplan of a part). Its router went from 3,157
-violations after the first iteration to 583, 332, 13 and none in 15 minutes, with a
-peak of 7.4 GB, where the packed macros at 20 % had left 2,129 in the first iteration
-after 86 minutes. ``make pnr-part-xform`` passed, its detailed routing taking 59
-minutes and 9.7 GB (7,848 violations after the first iteration, then 1,380, 994, 39,
-1 and none). Its worst setup path at the slow corner has +61 ps and
-starts at a port. The clock now reaches every flop of the part through its own tree,
-since the partition no longer passes a clock to the transposer. ``make
-pnr-part-kes_lambda`` passed in 36 minutes, ``make pnr-part-wdma_issue`` in 49 and
-``make pnr-part-wdma_addr`` in 58. ``make pnr-part-kes``, the first part after the
-transposer with its macros in a grid (16 macros on a 140 um core), passed: its first
-layout was stopped in detailed routing to free memory for other builds, and the
-second, which started again at detailed routing, took 37 minutes, 34 of them and
-12.3 GB in the detailed router (6,972 violations after the first iteration, then
-1,259, 1,002, 24, 1, 1 and none).
-``make pnr-part-loc_forney_table`` passed in 54 minutes.
-Every cut output of these parts meets the minimum output delay of -139 ps at the fast
-corner.
-
-Every part in the table above but ``seq`` ran with its cut ports timed against
-``clk_i`` at the part's pin. Since ``789cf7b`` they are timed against a reference flop of the part (see
-Budgets at a cut), which moves setup margin from a part's inputs to its outputs by the
-depth of its clock tree and takes the tree's depth off the hold of every cut input.
-None of the 14 parts has been laid out again under that budget, so their figures are
-those of the earlier one.
-
-On ``1ba65a7``, under the earlier budget and two parts at a time, ``seq`` and ``wdma``
-stopped in clock tree synthesis. The hold repair reached its buffer limit (RSZ-0060)
-after 8,609 and 8,295 buffers with -169 ps and -419 ps left, at flops behind cut inputs
-(see Budgets at a cut). The detailed router of ``loc_store`` was killed by the kernel
-for memory at 13.6 GB while that of ``spad`` held 18.9 GB, and ``spad`` was then
-stopped in its second iteration with 12,763 violations. ``rdma`` ended with an error
-whose log was not kept.
-
-On ``789cf7b``, with the reference flop, clock tree synthesis of ``seq`` needed 1,665
-hold buffers, of ``wdma`` 3,875 and of ``rdma`` 2,563, and none reached the limit. The
-detailed routers of the parts with many ports grew past the machine's memory in their
-first iteration: ``wdma`` (7,371 ports on a 246 um die at 7 % utilization) reached
-23.9 GB beside ``seq`` and ``rdma`` (8,078 ports, 269 um, 8 %) 24.3 GB alone, 16 GB of
-it by the first tenth of the iteration, and the kernel killed both. The router of
-``kes`` held 7.7 GB at the same point. We have not found what makes these routers so
-large. ``rdma`` also had -149 ps of setup after the repair at clock tree synthesis and
--180 ps after global routing, on the AXI read data that passes through the part to
-``rdma_ret`` (``u_ret.r_i``), which has 5 % of the cycle for a wire across a 269 um
-die.
-``make pnr-part-seq`` passed on ``789cf7b``, the fourth layout of the part and the first
-with the reference flop, in 46 minutes alone on the machine but for other builds. Its
-16 macros sit in the grid of two rows on the 150 um core, and its router went from 8,389
-violations after the first iteration to 2,004, 1,466, 39, 3, 2 and none in 39 minutes,
-with a peak of 15.1 GB. It is the row of ``seq`` in the table above, and
-``make pnr-report`` reads it with the others.
-``make pnr-part-csr`` followed on the same tree, with 220 hold buffers at clock tree
-synthesis and +94 ps of setup after global routing. Its router had 8,893 violations after
-the first iteration and was stopped in the second to free memory for other builds.
-
-Earlier runs, on older RTL and under the 50 % cut budget: ``make pnr-part-twid`` passed
-every check on ``6c7f056`` (4,932 cells, 39 % utilization, +1,614 ps WC setup, +50 ps BC
-hold, no DRC violation after seven router iterations). On ``41faa79`` the ``fix`` and
-``loc_forney`` parts reached detailed routing after about two hours on a machine loaded
-40 to 60, 38 and 37 minutes of it in the timing repair after global route that the flow
-now skips, and ``seq`` got past the macro placement with the 6 um halos.
+Not routed: ``wdma`` and ``rdma``, whose detailed routers grew past the machine's
+24 GB in their first iteration on ``789cf7b`` and were killed by the kernel (23.9 GB
+and 24.3 GB; 7,371 and 8,078 ports on dies of 246 and 269 um at 7 and 8 %
+utilization), ``rdma`` also with -180 ps of setup after global routing on the AXI read
+data that passes through it to ``rdma_ret`` (``u_ret.r_i``, 5 % of the cycle for a wire
+across the die); ``spad``, stopped in detailed routing at 18.9 GB with 12,763
+violations, and ``loc_store``, whose router was killed for memory beside it, both on
+``1ba65a7``; ``csr``, whose first layout with the reference flop was stopped in its
+second router iteration to free memory; and ``loc`` and the top part, which have not
+been laid out on the current configuration. We have not found what makes the routers
+of the parts with many ports so large.
 
 Flop arrays
 -----------
