@@ -1610,6 +1610,19 @@ eight cores. ``make pnr-report`` gives:
      - 0
      - 0
      - PASS
+   * - ``wdma_addr``
+     - 24,141
+     - 0
+     - 43.3 %
+     - +131
+     - +35
+     - +666
+     - +17
+     - +677
+     - +19
+     - 0
+     - 0
+     - PASS
 
 Slack is in ps. Every part has its hold, recovery and removal repaired by the flow
 after clock tree synthesis, with the same 20 ps margin. In ``xform_transpose``, for
@@ -1617,8 +1630,9 @@ example, the resizer put three hold buffers on the reset input, and its worst re
 path at the fast corner has +33 ps. The reset budget at a cut is the data budget, 55 % of the
 cycle outside the part, and every part meets recovery with more than 700 ps to spare.
 
-Each part took 13 to 48 minutes from synthesis to the routed timing, and its detailed
-router peaked between 2.8 GB (``twid``) and 11.3 GB (``kes``). ``kes`` has +44 ps of WC
+Each part took 13 to 48 minutes from synthesis to the routed timing (``wdma_addr``,
+beside a ``make ci``, about 80), and its detailed router peaked between 2.8 GB
+(``twid``) and 11.3 GB (``kes``). ``kes`` has +44 ps of WC
 setup, against +293 ps in its layout under the earlier SDC. We have not looked at its
 worst path.
 
@@ -1630,7 +1644,10 @@ part's pin, ``xform`` (25,233 cells, +61 ps, +19 ps), ``wdma_issue`` (27,668, +2
 +32 ps), ``loc_scale_table`` (13,150, +440 ps, +51 ps) and ``rdma_ret`` (21,403,
 +401 ps, +38 ps). Their reset was not timed, and ev_seq has changed since (the halt of
 ev_wdma and the read and write fail events), so these figures are not of the current
-tree under the current SDC.
+tree under the current SDC. ``seq`` was started again on ``9ed9c49`` under the current
+SDC. Clock tree synthesis put in 1,790 hold buffers, global routing left +126 ps of
+setup, and the run was stopped in the first iteration of detailed routing (6,308
+violations at 80 % of it) for want of machine time.
 
 Not routed: ``wdma`` and ``rdma``, whose detailed routers grew past the machine's
 24 GB in their first iteration on ``789cf7b`` and were killed by the kernel (23.9 GB
@@ -1883,9 +1900,9 @@ next CI log therefore shows where the time went.
 What has not been run
 ---------------------
 
-* Of the 22 layout parts 15 have been routed (see Routed parts). Only ``seq`` ran with
-  the cut ports timed against a reference flop, the other 14 under the earlier budget,
-  and ``make pnr`` has not been run as a whole.
+* Of the 22 layout parts, 10 have been routed under the current SDC, with the reset
+  timed at the cuts (see Routed parts). Five more were routed under the earlier SDC and
+  not again, seven have not been routed, and ``make pnr`` has not been run as a whole.
 * The parts are not assembled into one layout, and the budgets between them are the
   SDC's port budgets, not figures from a placed neighbour.
 * ``spad``, ``loc_store``, ``loc_forney_table`` and the top part have no size after

@@ -15,37 +15,23 @@ Features not built
    * - Item
      - Reason and effect
    * - Layout (``make pnr``)
-     - 15 of the 22 parts are routed and pass every check (see the implementation
-       notes, Routed parts), each with no DRC violation and no unrouted net. Since
-       ``789cf7b`` every cut port is timed against a reference flop of its part, and
-       only ``seq`` has run under that budget: ``make pnr-part-seq`` passes (37,408
-       cells with 16 macros in a grid, +164 ps WC setup, +10 ps BC hold), at its fourth
-       layout. The other 14 ran with the cut ports timed against ``clk_i`` at the part's
-       pin and have not been run again, so their figures are of that budget:
-       ``xform`` (25,233 cells, +61 ps WC setup, +19 ps BC hold), ``xform_transpose``
-       (11,126, +255 ps, +48 ps), ``kes`` (26,065, +293 ps, +13 ps), ``kes_lambda``
-       (22,626, +848 ps, +22 ps), ``wdma_issue`` (27,668, +207 ps, +32 ps),
-       ``wdma_addr`` (25,134, +488 ps, +22 ps), ``loc_forney_table`` (23,144, +439 ps,
-       +36 ps), and, before the minimum output delay at the cuts, ``twid`` on
-       ``b0e5b16`` (+921 ps, +50 ps), ``fix``, ``loc_forney``, ``loc_deriv`` and
-       ``loc_scale_table`` on ``888b4e9``, ``rdma_align`` and ``rdma_ret`` on
-       ``6856268``. Not routed: ``wdma`` and ``rdma``, whose detailed routers grew past
-       the machine's 24 GB in their first iteration and were killed (23.9 GB and
-       24.3 GB, on ``789cf7b``; the parts have 7,371 and 8,078 ports on dies of 246 and
-       269 um at 7 and 8 % utilization), ``rdma`` also with -180 ps of setup after
-       global routing on the read data that passes through it to ``rdma_ret`` (5 % of
-       the cycle for a wire across the part); ``spad`` (stopped in detailed routing at
-       18.9 GB and 12,763 violations) and ``loc_store`` (router killed for memory beside
-       ``spad``), both on ``1ba65a7``; ``csr``, whose first layout with the reference flop
-       (+94 ps after global routing, 8,893 violations after the first router iteration)
-       was stopped in its second router iteration to free memory for other builds, and
-       ``loc`` and the top part, which have not been laid out on the current
-       configuration. A part takes 20 to 60 minutes on
-       this machine, and a detailed router of 9 to 24 GB allows one part at a time
-       for the larger ones. ``make pnr`` has not run as a whole and the parts are not
-       assembled, so the alignment of the parts' reference flops that the budget
-       assumes is not checked. The top part's 21,437 ports give it a die of about
-       715 um.
+     - 10 of the 22 parts are routed under the current SDC, which times ``rst_ni``
+       of every part but the top one as a cut input with the recovery and removal checks
+       of its reset pins on, and pass every check: ``twid``, ``fix``, ``loc_forney``, ``loc_deriv``, ``loc_forney_table``, ``rdma_align``, ``xform_transpose``, ``kes_lambda``, ``kes``, ``wdma_addr`` (see the implementation
+       notes, Routed parts). 5 parts were routed under the earlier SDC, in which
+       the reset of every part was a false path, and have not been laid out again for
+       want of machine time: ``seq``, ``xform``, ``wdma_issue``, ``loc_scale_table``, ``rdma_ret``. Their reset timing is therefore unchecked, and the
+       RTL of ``seq`` has changed since its layout. Not routed: ``wdma`` and ``rdma``,
+       whose detailed routers grew past the machine's 24 GB in their first iteration
+       (23.9 GB and 24.3 GB, on ``789cf7b``), ``rdma`` also with -180 ps of setup after
+       global routing on the read data that passes through it to ``rdma_ret``; ``spad``
+       (stopped in detailed routing at 18.9 GB and 12,763 violations) and ``loc_store``
+       (router killed for memory beside ``spad``), both on ``1ba65a7``; ``csr``, whose
+       first layout with the reference flop was stopped in its second router iteration
+       to free memory; and ``loc`` and the top part, which have not been laid out on the
+       current configuration. ``make pnr`` has not run as a whole and the parts are not
+       assembled, so the alignment of the parts' reference flops that the budget assumes
+       is not checked. The top part's 21,437 ports give it a die of about 715 um.
    * - Paths through a part
      - A path that enters a unit's part at one cut port and leaves it at another
        through logic, without a flop, has no share of the cycle under the cut budgets
@@ -174,8 +160,11 @@ Missed or reduced figures
      - A solve drops the prefetched next tile, which costs one more tile load per
        solve.
    * - CI time
-     - ``.ci/run`` on a clean clone of ``9a4afcf`` with an empty HOME and a cold compiler
-       cache passed in 2,500 s (41.7 minutes) on eight cores with nothing else running,
+     - ``.ci/run`` on a clean clone of ``9ed9c49`` with an empty HOME and a cold compiler
+       cache ran in 2,824 s with one layout part beside it, every target passing but
+       ``make mutants`` (row 15, whose line had moved, and row 97, since waived; both
+       mended before landing). On ``9a4afcf`` it had passed in 2,500 s (41.7 minutes) on
+       eight cores with nothing else running,
        against the aim of half an hour: ``make formal-ci`` 497 s, 85 of the 86 mutant
        rows killed and row 69 waived. The top-level mutant rows now build four at a time
        (see the mutant table's README), since eight side by side ran the machine out of
