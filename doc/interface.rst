@@ -992,8 +992,10 @@ tiles" are the tiles of columns that were written before the stop.
      - INVALID after the pointer list has been read, nothing else read or written.
        Bad-shard count 0, no status array.
    * - SLVERR or DECERR on a shard read, RECOVER or REPAIR
-     - READ_ERROR with the shard's list index. No tile is written after the error.
-       Earlier tiles stay written and DATA_WRITTEN says so. The bad-shard count is
+     - READ_ERROR with the shard's list index. No read and no new write burst starts
+       more than 16 cycles after the error response, so a tile whose write-out had
+       begun can be left written in part. Earlier tiles stay written and
+       DATA_WRITTEN says so. The bad-shard count is
        the size of B. Status array: READ_ERROR for the shard, UNRECOVERED for every shard in B.
    * - SLVERR or DECERR on the pointer list, RECOVER or REPAIR
      - READ_ERROR with 0xFFFE, no status array. The bad-shard count is free, from 0 to
@@ -1006,8 +1008,9 @@ tiles" are the tiles of columns that were written before the stop.
        started finish. Status array: WRITE_ERROR for the shard, UNRECOVERED for the
        rest of B.
    * - Abort while a tile is computed
-     - The passes running finish, nothing more is read or written, and the job
-       completes ABORTED with the bad-shard count and solves as they stood, without
+     - The passes running finish, no read and no new write burst starts more than
+       16 cycles after the B response of the ABORT write, and the job completes
+       ABORTED with the bad-shard count and solves as they stood, without
        a status array. Earlier tiles stay written. A REPAIR or VERIFY solve in
        progress is cut short after the pass that it has running, so the
        acknowledgement comes about one pass later, not after the whole solve.

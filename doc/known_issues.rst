@@ -230,12 +230,6 @@ Weaknesses found by review
        the write strobes of every output byte and of the 64 bytes on either side of
        each output shard, the other tests do not. An RTL assertion stops the run, so
        the jobs after it in the same test are not checked.
-   * - Outcome sentences and the stop bound
-     - The host interface allows a read or new write burst up to 16 cycles after an
-       error response or the ABORT write's B, while its Outcomes table still says of an
-       abort while a tile is computed that nothing more is read or written, and of a
-       shard read error that no tile is written after the error. The 16-cycle bound is
-       what the design meets and the stop watch checks.
    * - REPAIR beyond its bound
      - The requirements say REPAIR outside 2e + f <= n - k either corrects or fails.
        No decoder can promise that, because a column can lie closer to another

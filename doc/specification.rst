@@ -207,8 +207,8 @@ Storage and the bank map
 A scratchpad half holds one decode tile of N rows by P = min(half_symbols / N, 32,768)
 columns (32 columns for N = 4,096 and 128 for N = 1,024). RECOVER, REPAIR and VERIFY
 use such tiles. ENCODE never holds the stripe. It streams chunks of T rows by
-P_e = pbuf_symbols / T columns, so the parity buffer always holds a chunk's worth of
-accumulated coefficients.
+P_e = min(pbuf_symbols / T, 32,768) columns, so the parity buffer always holds a
+chunk's worth of accumulated coefficients.
 
 An array access reads or writes 2 x LANES symbols in eight slots, each slot being
 LANES/4 adjacent columns of one row. With c = lg(LANES/4), the bank of (row, column)
