@@ -37,6 +37,11 @@ prep -top ev_wdma_formal
 bmc: chformal -assert -remove c:*record_data_a c:*fail_*_a
 data: chformal -assert -remove t:$check c:*record_data_a %d
 fail: chformal -assert -remove t:$check c:*fail_*_a %d
+# SymbiYosys names the witness signals before the abc engines map memories, and the
+# trace writer stops on the FIFO flops and out-of-range read bits left unnamed then, so
+# we map them to flops first
+fail: memory_map
+fail: setundef -undriven -anyseq
 
 [files]
 rtl/pkg rtl/pkg
