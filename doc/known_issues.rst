@@ -204,10 +204,11 @@ Weaknesses found by review
      - Reason
    * - Depth of the write-error proof
      - ``formal-wdma-fail`` is bounded at 20 cycles, and its earliest error B comes at
-       step 15, so the proof covers only about five cycles after the error. Deeper
-       runs took about 200 s for step 20 alone. When the task finds a failure, SymbiYosys
-       stops with an error while it writes the trace, so the target fails without a
-       trace.
+       step 15, so the proof covers only about five cycles after the error, not the
+       16 cycles that the host interface allows. Each step past 18 takes several times
+       as long as the one before (about 250 s of process time for step 20), and abc pdr
+       did not converge in 15 minutes of process time. An unbounded proof needs
+       invariants over the command slots and every pipeline stage of the unit.
    * - Halt of ev_wdma not reached
      - ev_seq holds ev_wdma's data commands cancelled from the first cycle of a stop
        (``job_halt_i``), because an offered write command may wait there for one of four

@@ -1999,9 +1999,17 @@ presented later than two cycles after it (``fail_no_late_aw``), and
 (``fail_in_time``). Shards lie below 2^61 and the status array at 2^62 in this task, so
 that the three kinds of write are told apart by address. It is bounded at 20 cycles,
 and the earliest error B is at step 15, so it covers only the first few cycles after
-the error. A planted fault in which the error does not cancel the commands fails it at
-step 18. ``job_halt_i`` is held low in the proofs, since it takes the cancel path of
-``job_stop_i``, which they drive.
+the error, not the 16 cycles of the host interface's bound. Steps up to 17 take under
+a second each, but every step after that takes several times as long as the one
+before (about 25 s for step 19 and 250 s for step 20, in process time). Each check on
+its own grows the same way, and so do a build with four write IDs and 16 rows and the
+task with the interface's handshake and lookup guarantees as assumptions. abc pdr had
+not converged after 13 minutes of process time on the task as it stands, nor after 15
+minutes with every address held to a 2^40 window. A planted fault in which the error
+does not cancel the commands (row 96 of the mutant list) fails it at step 18 and
+writes the trace to ``engine_0/trace.vcd`` in the task's folder. ``job_halt_i`` is
+held low in the proofs, since it takes the cancel path of ``job_stop_i``, which they
+drive.
 
 Doorbell to completion
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2192,7 +2200,8 @@ time in seconds. The ``pdr_q2_r2`` tasks are unbounded.
      - abc bmc3
      - 20
      - not in that run
-     - PASS (55 / 57), ``make formal-wdma`` on its own with two jobs
+     - PASS (128 / 81), ``make formal-wdma-fail`` on its own at a load average of
+       about 10
    * - ``formal-bank-map``
      - smtbmc yices
      - none
