@@ -216,9 +216,9 @@ Weaknesses found by review
        before the stop pulse. No test reaches that state: mutant row 97, which drops the
        halt, survives ``delta_errors``, ``stop_states_delta`` and ``stop_states_encode``
        and is waived. The wdma unit testbench holds ``job_halt_i`` low, and the seq unit
-       testbenches hold ``read_fail_valid_i`` low, so the read fail event is exercised at
-       the top level only (``delta_errors`` and the stop watch of every top-level
-       test).
+       testbenches hold ``read_fail_valid_i`` low, so ev_seq's side of the read fail
+       event is exercised at the top level only (``delta_errors`` and the stop watch of
+       every top-level test). ev_rdma's side is checked in every rdma unit test.
    * - Stop watch by address
      - The stop watch of the top-level tests assigns a burst to a job by its address. A
        job that shares buffers with an aborted job, or with a stopped job that has

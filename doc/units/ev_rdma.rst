@@ -155,11 +155,22 @@ so OKAY beats that pass the lookup in those two cycles are still written to the
 scratchpad. This does no harm, because ev_seq ends the job on the error. The state
 clears at the next ``job_start_i`` or ``job_stop_i``. The index is the
 list index of the shard, 0xFFFE for the pointer list and 0xFFFD for the DELTA new
-data. The failure also leaves at once: ``read_fail_valid_o`` pulses for one cycle, the
-cycle after the slots are failed, with the index on ``read_fail_index_o``. A failed
-command's ``load_done`` waits for every read of it that is outstanding, often hundreds
-of cycles, and ev_seq must stop the job's write-out long before that. An error on a
-descriptor fetch only sets ``error`` in the descriptor response.
+data. The failure also leaves at once: ``read_fail_valid_o`` pulses for one cycle, in
+the first cycle in which the slots show it, with the index on ``read_fail_index_o``.
+That is five cycles after the error beat is taken on R, or later while beats ahead of it
+wait in the return path. A failed command's ``load_done`` waits for every read of it
+that is outstanding, often hundreds of cycles, and ev_seq must stop the job's write-out
+long before that. An error on a descriptor fetch only sets ``error`` in the descriptor
+response, and an error on a cancelled command gives no event.
+
+Every unit test checks the event: at most one between a job start or stop and the next,
+never after the first ``load_done`` that carries the error, and always with that
+``load_done``'s index. The test ``read_fail`` runs nine failing jobs (a shard in the
+first of three loads, the pointer list, and the DELTA new data, at near and far memory
+latency) with the scratchpad always ready, and fails unless each gives exactly one event
+within 8 cycles of the error beat. The events came 5 to 7 cycles after it in the three
+builds. It ends with an error on a load cancelled before its beats return and with
+descriptor fetch errors beside a clean job, neither of which may give an event.
 
 ``idle_o`` is high when no command is queued or executing, no ID is busy and every
 pipeline stage is empty. It is an AND of state registers, so it is low in the cycle

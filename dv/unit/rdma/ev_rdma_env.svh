@@ -133,6 +133,13 @@ class ev_rdma_env;
   longint unsigned desc_base = 64'h0000_0040_0000_0000;
   int unsigned desc_slots = 64;
 
+  // Read fail event: at most one from a job start or stop to the next, never after the
+  // first load_done with the error, and naming a load that expects that error
+  bit fail_seen;
+  longint unsigned fail_cycle;
+  int unsigned fail_index;
+  int unsigned fails;
+
   function new(ev_rdma_vif_t vif, virtual ev_axi_if axi, virtual ev_tb_ctrl_if ctrl);
     this.vif = vif;
     this.ctrl = ctrl;
@@ -516,10 +523,15 @@ class ev_rdma_env;
   endtask
 
   protected task monitor_done();
+    bit fail_clear = 0;
     forever begin
       @(posedge vif.clk_i);
       #(SampleDelay);
+      // A start or a stop clears the error from the next cycle on
+      if (fail_clear || !vif.rst_ni) fail_seen = 0;
+      fail_clear = vif.job_start || vif.job_stop;
       if (!vif.rst_ni) continue;
+      if (vif.read_fail_valid) take_fail();
       if (vif.load_done_valid && vif.idle) ev_tb_log::error(name, "load_done while idle");
       if (vif.idle && (mem.outstanding_reads() != 0 || mem.vif.req.ar_valid)) begin
         ev_tb_log::error(name, $sformatf(
@@ -558,6 +570,17 @@ class ev_rdma_env;
                            load.expect_error_index
                            ));
         end
+        if (done.error && !fail_seen) begin
+          ev_tb_log::error(name, $sformatf(
+                           "tag %0d: load_done error before the read fail event", done.tag));
+        end else if (done.error && done.error_index != fail_index) begin
+          ev_tb_log::error(name, $sformatf(
+                           "tag %0d: load_done error index %0h, the read fail event named %0h",
+                           done.tag,
+                           done.error_index,
+                           fail_index
+                           ));
+        end
         if (!done.error && check_data) begin
           if (load.cmd.kind == ev_pkg::LoadPointers) check_pointers();
           else check_rows(load, done.all_zero);
@@ -566,6 +589,22 @@ class ev_rdma_env;
       end
     end
   endtask
+
+  function void take_fail();
+    bit expected = 0;
+    if (fail_seen) ev_tb_log::error(name, "second read fail event in one job");
+    fail_seen  = 1;
+    fail_cycle = ctrl.cycle;
+    fail_index = vif.read_fail_index;
+    fails++;
+    foreach (pending[i]) begin
+      if (pending[i].expect_error && pending[i].expect_error_index == fail_index) expected = 1;
+    end
+    if (!expected) begin
+      ev_tb_log::error(name, $sformatf(
+                       "read fail event names %0h, which no pending load expects", fail_index));
+    end
+  endfunction
 
   // Descriptor fetches from random ring slots, some of them into an error range
   protected task desc_loop();

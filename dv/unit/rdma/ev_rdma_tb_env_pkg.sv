@@ -13,5 +13,6 @@ package ev_rdma_tb_env_pkg;
   `include "ev_axi_mem.svh"
   `include "ev_dma_job.svh"
   `include "ev_rdma_env.svh"
+  `include "ev_rdma_read_fail.svh"
   `include "ev_rdma_tests.svh"
 endpackage

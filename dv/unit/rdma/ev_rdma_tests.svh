@@ -555,6 +555,10 @@ class ev_rdma_tests;
       "rate": test_rate();
       "decode": test_decode();
       "zero_fill": test_zero_fill();
+      "read_fail": begin
+        ev_rdma_read_fail read_fail = new(env);
+        read_fail.run();
+      end
       default: ev_tb_log::error(name, $sformatf("unknown test %s", test_name));
     endcase
   endtask

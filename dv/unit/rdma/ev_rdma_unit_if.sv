@@ -22,6 +22,8 @@ interface ev_rdma_unit_if (
   load_cmd_t load;
   logic load_done_valid;
   load_done_t load_done;
+  logic read_fail_valid;
+  logic [ev_pkg::ShardIndexWidth-1:0] read_fail_index;
 
   logic spad_wr_valid;
   logic spad_wr_ready;
