@@ -519,8 +519,8 @@ not practical, because each further step takes several times as long as the one
 before (step 20 alone took about 200 s of process time).
 
 The unit test ``write_fail`` takes eight jobs. Four write every parity shard of
-(2048, 1024) as single-beat bursts (256 shards at m = 8 and in the layout build),
-with an error on every parity shard or on one of them. The other four write three
+(2048, 1024) as single-beat bursts ((128, 64) in the m = 8 builds and (256, 128) in
+the layout builds), with an error on every parity shard or on one of them. The other four write three
 tiles of 4 KiB shards with an error on one shard in the middle, and send a fourth tile
 after the fail event, which must be cancelled at once. The testbench watches the port: no shard
 AW may be presented more than 16 cycles after the first error B (the limit of the host
