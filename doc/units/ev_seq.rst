@@ -905,6 +905,8 @@ Each module ends with its concurrent assertions:
   with a write outstanding and in command order;
 * ``job_start_o`` lasts one cycle, and ``job_stop_o`` comes only when no command is
   offered and no successful solve done is given;
+* once the job has failed, a command is offered only in ``STOP``, while
+  ``job_halt_o`` is high;
 * the two sources of each command port are never active together, and nothing is
   offered while ev_seq is idle;
 * ``job_end_valid_o`` only with no pass in flight, the drain left only with both

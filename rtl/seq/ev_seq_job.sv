@@ -347,8 +347,11 @@ module ev_seq_job #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_start_o |=> !settled_q || !job_start_o)
   else $error("ev_seq_job: job start longer than one cycle");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_stop_o |-> $past(job_halt_o))
-  else $error("ev_seq_job: stop pulse without the halt before it");
+  // Once the job has failed, the runners offer a command only in STOP, where the halt
+  // cancels it in ev_wdma, and never raise one after the stop
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      failed_q && engine_offering_i |-> job_halt_o)
+  else $error("ev_seq_job: command offered after a stop without the halt");
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_stop_o |-> !engine_offering_i)
   else $error("ev_seq_job: stop while a command is offered");
 
