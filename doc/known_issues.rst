@@ -219,6 +219,20 @@ Weaknesses found by review
        testbenches hold ``read_fail_valid_i`` low, so ev_seq's side of the read fail
        event is exercised at the top level only (``delta_errors`` and the stop watch of
        every top-level test). ev_rdma's side is checked in every rdma unit test.
+   * - Write-out of a tile before a failed check
+     - When a RECOVER or REPAIR tile fails its check while the write-out of the tile
+       before it is still running, the stop cancels the rest of that write-out, so the
+       earlier tile can be left written in part. The host interface (Outcomes of the data
+       jobs) says that earlier tiles stay written. This was found by reading ev_seq and
+       ev_wdma; no test drives a failed check during a write-out, and the interface
+       sentence is the intended behaviour.
+   * - Read fail event behind a stalled return path
+     - ev_rdma raises its read fail event when the error beat leaves its return path,
+       5 to 7 cycles after the beat in ``rdma-unit-m16-read_fail``. Beats ahead of the
+       error beat that wait on the scratchpad delay it, so a long scratchpad stall could
+       push a job's stop past the 16 cycles that the host interface allows. The stop
+       watch of the top-level tests has not seen it, and no test stalls the scratchpad
+       on purpose behind an error beat.
    * - Stop watch by address
      - The stop watch of the top-level tests assigns a burst to a job by its address. A
        job that shares buffers with an aborted job, or with a stopped job that has
