@@ -2007,7 +2007,9 @@ task with the interface's handshake and lookup guarantees as assumptions. abc pd
 not converged after 13 minutes of process time on the task as it stands, nor after 15
 minutes with every address held to a 2^40 window. A planted fault in which the error
 does not cancel the commands (row 96 of the mutant list) fails it at step 18 and
-writes the trace to ``engine_0/trace.vcd`` in the task's folder. ``job_halt_i`` is
+writes the trace to ``engine_0/trace.vcd`` in the task's folder. The stop and
+record-data tasks map the memories in the same way, so their failures also write a
+trace; that was not shown on a planted fault. ``job_halt_i`` is
 held low in the proofs, since it takes the cancel path of ``job_stop_i``, which they
 drive.
 

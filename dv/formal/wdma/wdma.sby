@@ -39,9 +39,9 @@ data: chformal -assert -remove t:$check c:*record_data_a %d
 fail: chformal -assert -remove t:$check c:*fail_*_a %d
 # SymbiYosys names the witness signals before the abc engines map memories, and the
 # trace writer stops on the FIFO flops and out-of-range read bits left unnamed then, so
-# we map them to flops first
-fail: memory_map
-fail: setundef -undriven -anyseq
+# we map them to flops first for every abc task
+~cover: memory_map
+~cover: setundef -undriven -anyseq
 
 [files]
 rtl/pkg rtl/pkg
