@@ -97,9 +97,13 @@ class ev_wdma_env;
   longint unsigned cpl_base = 64'h0000_0050_0000_0000;
   int unsigned cpl_errors_expected;
 
-  // Cycle of the last stop, for the AW check
+  // Cycle of the last stop, for the AW check, with the data AWs presented after it and
+  // the writes outstanding when the halt rose
   longint unsigned stop_cycle;
   bit stop_armed;
+  int unsigned stop_aws;
+  longint unsigned stop_last_aw;
+  int unsigned halt_outstanding;
   bit allow_status_after_stop = 1;
   string test_name = "rows";
 
@@ -147,6 +151,7 @@ class ev_wdma_env;
     vif.job_ctx = '0;
     vif.job_start = 0;
     vif.job_stop = 0;
+    vif.job_halt = 0;
   endfunction
 
   task start();
@@ -280,17 +285,24 @@ class ev_wdma_env;
     vif.job_start = 0;
   endtask
 
-  task stop_job();
-    drive_edge();
-    vif.job_stop = 1;
-    stop_cycle   = ctrl.cycle;
-    stop_armed   = 1;
+  // Every data command pending is cancelled from this cycle, which starts the AW watch
+  function void cancel_pending();
+    stop_cycle = ctrl.cycle;
+    stop_armed = 1;
+    stop_aws = 0;
+    stop_last_aw = 0;
     foreach (pending[i]) begin
       if (pending[i].cmd.kind != ev_pkg::WriteStatus) begin
         pending[i].cancelled = 1;
         pending[i].cancel_cycle = stop_cycle;
       end
     end
+  endfunction
+
+  task stop_job();
+    drive_edge();
+    vif.job_stop = 1;
+    cancel_pending();
     drive_edge();
     vif.job_stop = 0;
   endtask
@@ -326,14 +338,12 @@ class ev_wdma_env;
     end
   endfunction
 
-  // Builds the expectation and the source data of one command, then sends it
-  task send_write(write_cmd_t cmd, bit expect_error = 0, int unsigned expect_error_index = 0,
-                  bit queue_beats = 1);
+  // Expectation and source data of one command. Status beats are queued at once, the
+  // ev_xform beats are returned for the caller to queue.
+  function ev_wdma_write build_write(write_cmd_t cmd, bit expect_error,
+                                     int unsigned expect_error_index, ref row_beat_t beats[$]);
     ev_wdma_write write = new();
     int unsigned beats_per_row = (cmd.col_count + EvBeatSyms - 1) / EvBeatSyms;
-    row_beat_t beats[$];
-    longint unsigned since;
-    longint unsigned bound;
     write.cmd = cmd;
     write.expect_error = expect_error;
     write.expect_error_index = expect_error_index;
@@ -397,12 +407,22 @@ class ev_wdma_env;
         status_beats.push_back(beat);
       end
     end
+    return write;
+  endfunction
+
+  // Builds one command and sends it
+  task send_write(write_cmd_t cmd, bit expect_error = 0, int unsigned expect_error_index = 0,
+                  bit queue_beats = 1);
+    row_beat_t beats[$];
+    ev_wdma_write write = build_write(cmd, expect_error, expect_error_index, beats);
+    longint unsigned since;
+    longint unsigned bound;
     drive_edge();
     vif.write_valid = 1;
     vif.write = cmd;
     bound = queue_limit();
     since = ctrl.cycle;
-    if (fail_seen && cmd.kind != ev_pkg::WriteStatus) begin
+    if ((fail_seen || vif.job_halt) && cmd.kind != ev_pkg::WriteStatus) begin
       write.cancelled = 1;
       write.cancel_cycle = ctrl.cycle;
     end
@@ -417,6 +437,56 @@ class ev_wdma_env;
     vif.write_valid = 0;
     vif.write = '0;
     if (cmd.kind == ev_pkg::WriteRows && cmd.src == ev_pkg::WriteSrcXform && queue_beats) begin
+      foreach (beats[i]) xform_beats.push_back(beats[i]);
+    end
+  endtask
+
+  // A write command offered as ev_seq stops. The halt rises after halt_delay cycles of
+  // the offer and stays high until the command is taken, and the stop pulse replaces it in
+  // the next cycle. halt_cycles is 0 when the command was taken before the halt, else the
+  // number of cycles that the halt was high.
+  task send_write_halted(write_cmd_t cmd, int unsigned halt_delay, output int unsigned halt_cycles);
+    row_beat_t beats[$];
+    ev_wdma_write write = build_write(cmd, 0, 0, beats);
+    longint unsigned since;
+    longint unsigned bound;
+    bit taken = 0;
+    halt_cycles = 0;
+    drive_edge();
+    vif.write_valid = 1;
+    vif.write = cmd;
+    pending.push_back(write);
+    repeat (halt_delay) begin
+      #(SampleDelay - DriveDelay);
+      taken = vif.write_ready;
+      drive_edge();
+      if (taken) break;
+    end
+
+    // Halt until the command is taken
+    if (!taken) begin
+      vif.job_halt = 1;
+      cancel_pending();
+      halt_outstanding = mem.outstanding_writes();
+      since = ctrl.cycle;
+      bound = queue_limit();
+      forever begin
+        halt_cycles++;
+        #(SampleDelay - DriveDelay);
+        if (vif.write_ready) break;
+        watchdog($sformatf("write_ready for tag %0d in the halt", cmd.tag), since, bound);
+        drive_edge();
+      end
+      drive_edge();
+    end
+    vif.write_valid = 0;
+    vif.write = '0;
+    vif.job_halt = 0;
+    vif.job_stop = 1;
+    if (taken) cancel_pending();
+    drive_edge();
+    vif.job_stop = 0;
+    if (cmd.kind == ev_pkg::WriteRows && cmd.src == ev_pkg::WriteSrcXform) begin
       foreach (beats[i]) xform_beats.push_back(beats[i]);
     end
   endtask
@@ -724,7 +794,9 @@ class ev_wdma_env;
     end
   endtask
 
-  // After a stop only bursts already presented, status and records may start
+  // After a stop only bursts already presented, status and records may start. The AW of
+  // a cancelled command can still be loaded in the stop's first cycle and is presented in
+  // the next.
   protected task aw_watch();
     bit held = 0;
     forever begin
@@ -734,12 +806,14 @@ class ev_wdma_env;
         held = 0;
         continue;
       end
-      if (axi.req.aw_valid && !held && stop_armed && ctrl.cycle > stop_cycle + 1 && !status_window(
-              axi.req.aw.addr
-          ) && !cpl_window(
-              axi.req.aw.addr
-          )) begin
-        ev_tb_log::error(name, $sformatf("AW %0h presented after the stop", axi.req.aw.addr));
+      if (axi.req.aw_valid && !held && stop_armed && data_window(axi.req.aw.addr)) begin
+        stop_aws++;
+        stop_last_aw = ctrl.cycle - stop_cycle;
+        if (stop_last_aw > 1) begin
+          ev_tb_log::error(name, $sformatf(
+                           "AW %0h presented %0d cycles after the stop", axi.req.aw.addr, stop_last_aw
+                           ));
+        end
       end
       held = axi.req.aw_valid && !axi.rsp.aw_ready;
     end

@@ -548,6 +548,74 @@ class ev_wdma_tests;
     end
   endtask
 
+  // ev_seq stops a job while four data commands hold the slots and a fifth is offered.
+  // The halt rises 1 to 300 cycles after the offer and cancels the four at once, the
+  // fifth is taken when a slot frees and is cancelled as it is taken, and the stop pulse
+  // follows. Rounds take turns between rows from ev_xform, rows from the scratchpad and
+  // zero rows. No data AW may be presented later than the cycle after the halt rises,
+  // every started burst must send all of its beats, and every B must be in before idle_o.
+  task test_halt();
+    int unsigned rounds_in_flight = 0;
+    longint unsigned worst = 0;
+    for (int unsigned round = 0; round < 9; round++) begin
+      ev_dma_job job = env.make_job(64, 4, 4096, round % 2);
+      ev_pkg::write_kind_e kind = (round % 3 == 2) ? ev_pkg::WriteZeroRows : ev_pkg::WriteRows;
+      ev_pkg::write_src_e src = (round % 3 == 1) ? ev_pkg::WriteSrcSpad : ev_pkg::WriteSrcXform;
+      longint unsigned aw_beats = env.bytes_seen.aw_beats;
+      longint unsigned w_beats = env.mem.write_beats;
+      int unsigned halt_cycles;
+      env.mem.set_far();
+      env.mem.set_backpressure(round % 2 == 0 ? 60 : 100);
+      env.start_job(job);
+      for (int unsigned i = 0; i < 4; i++) begin
+        env.send_write(env.rows_cmd(kind, src, 0, 8, 0, job.t, 16 * i, 256 * i, 256, 0,
+                                    next_tag()));
+      end
+      if (env.vif.write_ready) ev_tb_log::error(name, "a command slot is free after four commands");
+      env.send_write_halted(
+          env.rows_cmd(kind, src, 0, 8, 0, job.t, 64, 1024, 256, 0, next_tag()),
+          $urandom_range(300, 1), halt_cycles);
+      if (halt_cycles < 2) begin
+        ev_tb_log::error(name, $sformatf(
+                         "round %0d: the fifth command was taken %s", round,
+                         halt_cycles == 0 ? "before the halt" : "in the halt's first cycle"));
+      end
+      if (env.halt_outstanding != 0) rounds_in_flight++;
+
+      // What ev_seq sends after the stop
+      env.send_write(
+          env.rows_cmd(
+          ev_pkg::WriteStatus, ev_pkg::WriteSrcXform, 0, 0, 0, job.n, 0, 0, 0, 0, next_tag()));
+      env.wait_writes();
+      env.wait_beats();
+      env.wait_idle();
+      if (env.bytes_seen.aw_beats - aw_beats != env.mem.write_beats - w_beats) begin
+        ev_tb_log::error(name, $sformatf(
+                         "round %0d: %0d beats in AWs, %0d W beats sent",
+                         round,
+                         env.bytes_seen.aw_beats - aw_beats,
+                         env.mem.write_beats - w_beats
+                         ));
+      end
+      $display(
+          "halt: round %0d: halt high %0d cycles, %0d writes outstanding at the halt, %0d new data AWs from its first cycle, the last at +%0d",
+          round, halt_cycles, env.halt_outstanding, env.stop_aws, env.stop_last_aw);
+      if (env.stop_aws != 0 && env.stop_last_aw > worst) worst = env.stop_last_aw;
+      env.stop_armed = 0;
+    end
+    $display("halt: last data AW at most %0d cycles after the halt", worst);
+    if (rounds_in_flight == 0) ev_tb_log::error(name, "no halt found writes outstanding");
+
+    // A clean job after the stops
+    begin
+      ev_dma_job job = env.make_job(32, 3, 1024, 0);
+      env.mem.set_fast();
+      env.start_job(job);
+      parity_tiles(job, 7, 0);
+      env.wait_idle();
+    end
+  endtask
+
   // Reset in mid-traffic, then a command in the first cycle after reset
   task test_reset();
     ev_dma_job job = env.make_job(64, 4, 4096, 0);
@@ -642,6 +710,7 @@ class ev_wdma_tests;
       "decode": test_decode();
       "stop_burst": test_stop_burst();
       "write_fail": test_write_fail();
+      "halt": test_halt();
       "long_rows": begin
         ev_wdma_long_rows long_rows = new(env);
         long_rows.run();

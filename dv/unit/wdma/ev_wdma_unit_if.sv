@@ -45,6 +45,7 @@ interface ev_wdma_unit_if (
   ev_pkg::job_ctx_t job_ctx;
   logic job_start;
   logic job_stop;
+  logic job_halt;
   logic data_written;
   logic idle;
 

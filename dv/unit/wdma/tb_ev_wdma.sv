@@ -72,8 +72,7 @@ module tb_ev_wdma;
       .job_ctx_i          (unit_if.job_ctx),
       .job_start_i        (unit_if.job_start),
       .job_stop_i         (unit_if.job_stop),
-      // The halt level takes the cancel path of job_stop_i, which the tests drive
-      .job_halt_i         (1'b0),
+      .job_halt_i         (unit_if.job_halt),
       .data_written_o     (unit_if.data_written),
       .idle_o             (unit_if.idle)
   );

@@ -6,7 +6,7 @@ WDMA_TB_SRC = dv/unit/rdma/ev_dma_tb_pkg.sv dv/tb/ev_tb_ctrl_if.sv dv/tb/ev_axi_
 WDMA_DEPS = rtl/wdma/ev_wdma.f $(WDMA_RTL) $(WDMA_TB_SRC) $(FORMAL_BIND_WDMA) $(wildcard dv/unit/wdma/*.svh) \
 	dv/unit/rdma/ev_dma_job.svh dv/tb/ev_axi_mem.svh dv/tb/ev_tb_log.svh rtl/pkg/ev_typedef.svh
 WDMA_BUILDS = m16 m8 layout runs runs64 m8runs64 layoutruns64
-WDMA_TESTS = rows sources pages errors stop reset rate decode stop_burst write_fail long_rows
+WDMA_TESTS = rows sources pages errors stop reset rate decode stop_burst write_fail long_rows halt
 WDMA_TIMEOUT = 120
 
 # DMA_DEFINE_<build> comes from the ev_rdma fragment. The runs build is m16 with ev_xform
