@@ -46,6 +46,8 @@ module ev_seq_tb;
   write_done_t write_done;
   logic write_fail_valid;
   logic [ev_pkg::ShardIndexWidth-1:0] write_fail_index;
+  logic read_fail_valid;
+  logic [ev_pkg::ShardIndexWidth-1:0] read_fail_index;
   logic status_valid;
   logic status_ready;
   status_beat_t status_beat;
@@ -133,9 +135,8 @@ module ev_seq_tb;
       .write_done_valid_i(write_done_valid),
       .write_done_i(write_done),
       .write_fail_valid_i(write_fail_valid),
-      // The agents report read errors in load_done only, the later of the two reports
-      .read_fail_valid_i(1'b0),
-      .read_fail_index_i('0),
+      .read_fail_valid_i(read_fail_valid),
+      .read_fail_index_i(read_fail_index),
       .write_fail_index_i(write_fail_index),
       .status_valid_o(status_valid),
       .status_ready_i(status_ready),

@@ -74,6 +74,17 @@ class ev_seq_tb_rdma;
   longint unsigned busy_until;
   bit error_sticky;
   logic [15:0] error_index_sticky;
+
+  // Fail event of a job whose read error comes as ev_rdma's event. It is due at fail_due,
+  // the failing command's done comes after it, and from the event on every done carries
+  // the error. ev_seq must be stopping in the cycle after the event.
+  bit fail_armed;
+  longint unsigned fail_due;
+  logic [15:0] fail_index_q;
+  bit failed;
+  longint unsigned fail_cycle;
+  bit halt_expected;
+
   int unsigned ready_percent;
   int unsigned latency_min;
   int unsigned latency_max;
@@ -88,8 +99,30 @@ class ev_seq_tb_rdma;
 
   function void clear();
     pending.delete();
-    busy_until   = 0;
+    busy_until = 0;
     error_sticky = 0;
+    fail_armed = 0;
+    failed = 0;
+    halt_expected = 0;
+  endfunction
+
+  // List index that the command's event reports, or -1 when it reads nothing that fails
+  function int fail_index_of(load_cmd_t cmd);
+    ev_seq_tb_job job = env.job;
+    if (job.pointer_error) begin
+      if (cmd.kind == ev_pkg::LoadPointers && !job.pointer_error_late) return 'hFFFE;
+      if (cmd.kind != ev_pkg::LoadPointers && job.pointer_error_late && error_sticky)
+        return 'hFFFE;
+      return -1;
+    end
+    if (cmd.kind == ev_pkg::LoadPointers) return -1;
+    for (int unsigned row = 0; row < cmd.row_count; row++) begin
+      int unsigned position = cmd.pos_base + row;
+      if (position < job.n && int'(job.list_index_of(position)) == job.read_error_index) begin
+        return job.read_error_index;
+      end
+    end
+    return -1;
   endfunction
 
   // Shard data of one row, zero for padding positions
@@ -143,10 +176,28 @@ class ev_seq_tb_rdma;
   function void sample ();
     if (load_done_valid) pending.pop_front();
 
+    // ev_seq enters STOP in the cycle after the event
+    if (halt_expected && !job_halt) env.fail("job_halt_o low in the cycle after the read fail event");
+    halt_expected = 0;
+    if (read_fail_valid) begin
+      halt_expected = !job_halt;
+      fail_armed = 0;
+      failed = 1;
+      fail_cycle = env.cycle;
+      error_sticky = 1;
+      error_index_sticky = fail_index_q;
+    end
+
     // A stop cancels every command accepted so far, including one in this cycle
     if (load_valid && load_ready) accept(load_cmd);
-    if (job_stop) pending.delete();
-    if (job_start) error_sticky = 0;
+    if (job_stop) begin
+      pending.delete();
+      fail_armed = 0;
+    end
+    if (job_start) begin
+      error_sticky = 0;
+      failed = 0;
+    end
 
     foreach (pending[i]) begin
       if (pending[i].cmd.kind == ev_pkg::LoadRows && pending[i].cmd.half == array_half) begin
@@ -171,6 +222,12 @@ class ev_seq_tb_rdma;
     busy_until  = begin_cycle + beats;
     entry.cmd   = cmd;
     entry.due   = busy_until + longint'($urandom_range(latency_max, latency_min));
+    if (env.job.read_fail_event && !fail_armed && !failed && fail_index_of(cmd) >= 0) begin
+      fail_armed = 1;
+      fail_due = env.cycle + longint'($urandom_range(48, 2)) + longint'(env.job.read_fail_delay);
+      fail_index_q = 16'(fail_index_of(cmd));
+      if (entry.due <= fail_due) entry.due = fail_due + longint'($urandom_range(400, 50));
+    end
     if (pending.size() != 0 && entry.due < pending[$].due) entry.due = pending[$].due;
     pending.push_back(entry);
   endfunction
@@ -183,6 +240,8 @@ class ev_seq_tb_rdma;
       load_done_valid = 1;
       load_done = execute(pending[0].cmd);
     end
+    read_fail_valid = fail_armed && fail_due <= env.cycle;
+    read_fail_index = read_fail_valid ? fail_index_q : '0;
     rdma_idle = (pending.size() == 0);
   endfunction
 endclass

@@ -30,6 +30,9 @@ class ev_seq_tb_job;
   // The write error comes as ev_wdma's fail event, not on the command's write_done
   bit write_fail_event;
   int unsigned write_fail_delay;
+  // The read error comes as ev_rdma's fail event ahead of the failing load's done
+  bit read_fail_event;
+  int unsigned read_fail_delay;
   bit pointer_error;
   bit pointer_error_late;
   bit status_write_error;
@@ -55,6 +58,8 @@ class ev_seq_tb_job;
     write_error_index = -1;
     write_fail_event = 1'b0;
     write_fail_delay = 0;
+    read_fail_event = 1'b0;
+    read_fail_delay = 0;
     pointer_error = 1'b0;
     pointer_error_late = 1'b0;
     status_write_error = 1'b0;

@@ -27,6 +27,8 @@ class ev_seq_tb_tests;
     write_done = '0;
     write_fail_valid = 1'b0;
     write_fail_index = '0;
+    read_fail_valid = 1'b0;
+    read_fail_index = '0;
     status_ready = 1'b0;
     wdma_idle = 1'b1;
     wdma_data_written = 1'b0;
@@ -265,6 +267,38 @@ class ev_seq_tb_tests;
     run_encode(40, 3, 200);
   endtask
 
+  // ev_rdma's fail event is the job's read error: READ_ERROR with the event's index, the
+  // shard's mark in the status array and the stop, with job_halt_o high from the cycle
+  // after the event. The failing load's done comes 50 to 400 cycles after the event, so
+  // a job that waited for it would stop late. The first two jobs fail their pointer list,
+  // on the LoadPointers command and on the command after it.
+  task automatic read_fail();
+    ev_seq_tb_job job;
+    longint unsigned worst = 0;
+    for (int unsigned i = 0; i < 10; i++) begin
+      job = encode(40, 3, 2 * Cfg.pbuf_symbols / 4 + 34, (i == 3) ? 50 : 0);
+      if (i < 2) begin
+        job.pointer_error = 1;
+        job.pointer_error_late = (i == 1);
+      end else begin
+        job.read_error_index = $urandom_range(job.k() - 1);
+      end
+      job.read_fail_event = 1;
+      if (i % 2 == 1 && i > 1) job.read_fail_delay = $urandom_range(6000, 100);
+      job.status_en = (i != 5);
+      env.run_job(job, 1_000_000);
+      if (!env.rdma.failed) begin
+        env.fail($sformatf("%s: no fail event sent", job.name));
+      end else if (env.stops != 1 || env.stop_cycle < env.rdma.fail_cycle) begin
+        env.fail($sformatf("%s: no stop after the fail event", job.name));
+      end else if (env.stop_cycle - env.rdma.fail_cycle > worst) begin
+        worst = env.stop_cycle - env.rdma.fail_cycle;
+      end
+    end
+    $display("ev_seq_tb: read_fail: job_stop_o at most %0d cycles after the fail event", worst);
+    run_encode(40, 3, 200);
+  endtask
+
   task automatic abort();
     ev_seq_tb_job job;
     for (int unsigned i = 0; i < 12; i++) begin
@@ -333,6 +367,7 @@ class ev_seq_tb_tests;
       "invalid": invalid();
       "errors": errors();
       "write_fail": write_fail();
+      "read_fail": read_fail();
       "abort": abort();
       "reset": reset_mid();
       "perf": perf();

@@ -9,8 +9,8 @@ SEQ_MODEL_SRC = $(wildcard dv/model/*.sv dv/model/*.svh)
 SEQ_TIMEOUT = 300
 
 # Tests of each build: the default build and the reduced layout build
-SEQ_TESTS_DEFAULT = directed zero random invalid errors write_fail abort reset perf pbuf
-SEQ_TESTS_LAYOUT = directed zero random invalid errors write_fail abort reset pbuf
+SEQ_TESTS_DEFAULT = directed zero random invalid errors write_fail read_fail abort reset perf pbuf
+SEQ_TESTS_LAYOUT = directed zero random invalid errors write_fail read_fail abort reset pbuf
 SEQ_RUNS_DEFAULT = $(addprefix test-seq-default-,$(SEQ_TESTS_DEFAULT))
 SEQ_RUNS_LAYOUT = $(addprefix test-seq-layout-,$(SEQ_TESTS_LAYOUT))
 SEQ_RUNS = $(SEQ_RUNS_DEFAULT) $(SEQ_RUNS_LAYOUT) test-seq-stop
