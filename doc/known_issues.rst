@@ -209,16 +209,18 @@ Weaknesses found by review
        as long as the one before (about 250 s of process time for step 20), and abc pdr
        did not converge in 15 minutes of process time. An unbounded proof needs
        invariants over the command slots and every pipeline stage of the unit.
-   * - Halt of ev_wdma not reached
+   * - Halt of ev_wdma reached in the unit test only
      - ev_seq holds ev_wdma's data commands cancelled from the first cycle of a stop
        (``job_halt_i``), because an offered write command may wait there for one of four
        busy command slots, and without the halt those slots would be written out in full
-       before the stop pulse. No test reaches that state: mutant row 97, which drops the
-       halt, survives ``delta_errors``, ``stop_states_delta`` and ``stop_states_encode``
-       and is waived. The wdma unit testbench holds ``job_halt_i`` low, and the seq unit
-       testbenches hold ``read_fail_valid_i`` low, so ev_seq's side of the read fail
-       event is exercised at the top level only (``delta_errors`` and the stop watch of
-       every top-level test). ev_rdma's side is checked in every rdma unit test.
+       before the stop pulse. The ev_wdma unit test ``halt`` drives that state and kills
+       mutant row 97, which drops the halt. The top-level tests do not reach it, and we
+       found no setting of the memory model that would. Four commands hold their slots
+       only if B responses of earlier tiles stay out while later tiles are loaded,
+       transformed and written, and the model draws the B latency of every burst from
+       the same range. The seq unit test ``read_fail`` drives ev_rdma's read fail event
+       into ev_seq ahead of the failing load's done. The stop testbench of ev_seq still
+       holds ``read_fail_valid_i`` low.
    * - Write-out of a tile before a failed check
      - When a RECOVER or REPAIR tile fails its check while the write-out of the tile
        before it is still running, the stop cancels the rest of that write-out, so the

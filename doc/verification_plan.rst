@@ -1811,10 +1811,26 @@ flight, so its ready is low in the cycle of ``pass_done_valid`` and in the first
 after reset, and ``seq.mk`` binds the route checker into both of its builds. With the
 checker bound and the earlier stand-in, which took a new pass in the cycle that the
 previous one ended, ``test-seq-default-directed`` failed on ``xform_one_pass_a``, so
-the checker is live there. ``make test-seq`` passes all 18 tests. The ev_wdma unit stop
+the checker is live there. ``make test-seq`` passes all 22 runs, the 11 tests of the
+default build, the 10 of the layout build and the stop test. The ev_wdma unit stop
 test has four rounds that stop with data writes still queued, send no status command
 and keep completion records running. It fails unless the checker's watch starts and a
 record is answered after the acknowledgement.
+
+Two unit tests drive stop inputs that the other unit tests hold low. The ev_wdma test
+``halt`` stops nine jobs as ev_seq does while four data commands hold the slots and a
+fifth is offered. ``job_halt_i`` rises 1 to 300 cycles after the offer, stays high
+until the fifth command is taken and then gives way to the stop pulse. The fifth command
+must not be taken before the halt's second cycle, no data AW may be presented later than
+the cycle after the halt rises, every started burst must send all of its beats, and every
+B must be in before ``idle_o``. In the seven builds of ``wdma-unit`` the halt lasted 9
+to 408 cycles, at most about one write latency, and the last data AW came at most one
+cycle after it rose. The
+ev_seq test ``read_fail`` gives ten jobs a read error through ev_rdma's fail event, two
+of them on the pointer list, and the failing load's done comes 50 to 400 cycles after
+the event. ``job_halt_o`` must be high in the cycle after the event, and each job must
+end as READ_ERROR with the event's index, the status array that the outcome asks for
+and exactly one stop.
 
 ``make formal`` runs every task below, and ``make formal-ci``, which is part of
 ``make ci``, runs every task of ``make formal`` too, with one bounded shorter. There

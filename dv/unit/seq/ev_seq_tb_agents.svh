@@ -111,8 +111,7 @@ class ev_seq_tb_rdma;
     ev_seq_tb_job job = env.job;
     if (job.pointer_error) begin
       if (cmd.kind == ev_pkg::LoadPointers && !job.pointer_error_late) return 'hFFFE;
-      if (cmd.kind != ev_pkg::LoadPointers && job.pointer_error_late && error_sticky)
-        return 'hFFFE;
+      if (cmd.kind != ev_pkg::LoadPointers && job.pointer_error_late && error_sticky) return 'hFFFE;
       return -1;
     end
     if (cmd.kind == ev_pkg::LoadPointers) return -1;
@@ -177,7 +176,8 @@ class ev_seq_tb_rdma;
     if (load_done_valid) pending.pop_front();
 
     // ev_seq enters STOP in the cycle after the event
-    if (halt_expected && !job_halt) env.fail("job_halt_o low in the cycle after the read fail event");
+    if (halt_expected && !job_halt)
+      env.fail("job_halt_o low in the cycle after the read fail event");
     halt_expected = 0;
     if (read_fail_valid) begin
       halt_expected = !job_halt;

@@ -343,7 +343,7 @@ class ev_wdma_env;
   function ev_wdma_write build_write(write_cmd_t cmd, bit expect_error,
                                      int unsigned expect_error_index, ref row_beat_t beats[$]);
     ev_wdma_write write = new();
-    int unsigned beats_per_row = (cmd.col_count + EvBeatSyms - 1) / EvBeatSyms;
+    int unsigned  beats_per_row = (cmd.col_count + EvBeatSyms - 1) / EvBeatSyms;
     write.cmd = cmd;
     write.expect_error = expect_error;
     write.expect_error_index = expect_error_index;
@@ -810,9 +810,9 @@ class ev_wdma_env;
         stop_aws++;
         stop_last_aw = ctrl.cycle - stop_cycle;
         if (stop_last_aw > 1) begin
-          ev_tb_log::error(name, $sformatf(
-                           "AW %0h presented %0d cycles after the stop", axi.req.aw.addr, stop_last_aw
-                           ));
+          ev_tb_log::error(
+              name, $sformatf(
+              "AW %0h presented %0d cycles after the stop", axi.req.aw.addr, stop_last_aw));
         end
       end
       held = axi.req.aw_valid && !axi.rsp.aw_ready;

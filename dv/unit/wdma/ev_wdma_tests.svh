@@ -568,17 +568,18 @@ class ev_wdma_tests;
       env.mem.set_backpressure(round % 2 == 0 ? 60 : 100);
       env.start_job(job);
       for (int unsigned i = 0; i < 4; i++) begin
-        env.send_write(env.rows_cmd(kind, src, 0, 8, 0, job.t, 16 * i, 256 * i, 256, 0,
-                                    next_tag()));
+        env.send_write(env.rows_cmd(kind, src, 0, 8, 0, job.t, 16 * i, 256 * i, 256, 0, next_tag()
+                       ));
       end
       if (env.vif.write_ready) ev_tb_log::error(name, "a command slot is free after four commands");
-      env.send_write_halted(
-          env.rows_cmd(kind, src, 0, 8, 0, job.t, 64, 1024, 256, 0, next_tag()),
-          $urandom_range(300, 1), halt_cycles);
+      env.send_write_halted(env.rows_cmd(kind, src, 0, 8, 0, job.t, 64, 1024, 256, 0, next_tag()),
+                            $urandom_range(300, 1), halt_cycles);
       if (halt_cycles < 2) begin
         ev_tb_log::error(name, $sformatf(
-                         "round %0d: the fifth command was taken %s", round,
-                         halt_cycles == 0 ? "before the halt" : "in the halt's first cycle"));
+                         "round %0d: the fifth command was taken %s",
+                         round,
+                         halt_cycles == 0 ? "before the halt" : "in the halt's first cycle"
+                         ));
       end
       if (env.halt_outstanding != 0) rounds_in_flight++;
 
