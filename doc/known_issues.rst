@@ -209,18 +209,14 @@ Weaknesses found by review
        as long as the one before (about 250 s of process time for step 20), and abc pdr
        did not converge in 15 minutes of process time. An unbounded proof needs
        invariants over the command slots and every pipeline stage of the unit.
-   * - Halt of ev_wdma reached in the unit test only
+   * - Stop with busy command slots
      - ev_seq holds ev_wdma's data commands cancelled from the first cycle of a stop
        (``job_halt_i``), because an offered write command may wait there for one of four
        busy command slots, and without the halt those slots would be written out in full
-       before the stop pulse. The ev_wdma unit test ``halt`` drives that state and kills
-       mutant row 97, which drops the halt. The top-level tests do not reach it, and we
-       found no setting of the memory model that would. Four commands hold their slots
-       only if B responses of earlier tiles stay out while later tiles are loaded,
-       transformed and written, and the model draws the B latency of every burst from
-       the same range. The seq unit test ``read_fail`` drives ev_rdma's read fail event
-       into ev_seq ahead of the failing load's done. The stop testbench of ev_seq still
-       holds ``read_fail_valid_i`` low.
+       before the stop pulse. The ev_wdma unit test ``halt`` and the top-level test
+       ``abort_slots_full`` reach that state, and both fail when the halt is dropped
+       (mutant rows 97 and 100). At the top level only an ABORT is tried there. No
+       top-level test stops a job in that state on a read or write error response.
    * - Write-out of a tile before a failed check
      - When a RECOVER or REPAIR tile fails its check while the write-out of the tile
        before it is still running, the stop cancels the rest of that write-out, so the

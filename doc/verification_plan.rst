@@ -626,6 +626,15 @@ Checks of the testbench, where the mutant rows are listed).
    * - ``repair_located_rows``
      - REPAIR on stripes of three tiles whose later tiles add located rows, with the
        data, status and codeword checks of every written shard.
+   * - ``abort_slots_full``
+     - An all-zero ENCODE (16, 8) of 128 KiB shards, whose eight tiles get one
+       WriteZeroRows command each and no transform, with B responses 20,000 to 21,000
+       cycles after the write. The commands of four tiles then hold ev_wdma's command
+       slots while the next tile's command is offered. The ABORT is written once
+       ev_seq's state probes show that command offered for 256 cycles, and the test
+       fails if none waits that long. The job must end ABORTED with DATA_WRITTEN set and
+       no burst later than 16 cycles after the ABORT write's B, and a clean ENCODE must
+       follow.
 
 Power, quiesce and throughput tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2456,6 +2465,11 @@ at, and each ran with ``dv/mutants/run.sh row ID``:
      - 92
      - a ``Q_SIZE`` write leaves the head where it was
      - ev_csr_queue's ``head_in_ring_a``
+   * - ``abort_slots_full``
+     - 100
+     - the halt level is left out of ev_wdma's cancel, so the slots keep writing until
+       the stop pulse
+     - ``ev_stop_watch``, 40 write bursts later than 16 cycles after the ABORT write's B
 
 Rows 88 and 92 are killed by an assertion of ev_csr before the test's own check is
 reached, so these runs do not show that check firing. Row 89 hangs the engine, and the

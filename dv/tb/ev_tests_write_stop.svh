@@ -1,4 +1,4 @@
-// Write errors that must stop the write-out of ENCODE, RECOVER and DELTA
+// Write errors and an abort that must stop the write-out
 
 // Every shard is 2 bytes in a 64-byte block of its own, so each output shard is
 // one single-beat burst and a job that goes on writing after the first SLVERR
@@ -140,12 +140,97 @@ class ev_test_write_error_stop extends ev_decode_test;
   endtask
 endclass
 
+// An all-zero ENCODE gets one WriteZeroRows command per tile and no transform, so with
+// slow B responses the commands of four tiles wait in ev_wdma's command slots while the
+// next tile's command is offered. The ABORT comes in that state. ev_wdma must drop the
+// writes of the four commands at once, and not go on with them until the offered command
+// has a slot. ev_stop_watch fails any burst of the job that starts more than 16 cycles
+// after the ABORT write's B, and any burst still open at the record.
+class ev_test_abort_slots_full extends ev_decode_test;
+  // States of ev_seq's job control and ENCODE runner in which a tile's write command is
+  // offered
+  localparam int JobRunState = 5;
+  localparam int TileWriteState = 1;
+  // The write command must have waited this long before the abort
+  localparam longint unsigned WaitCycles = 256;
+
+  function new(ev_env env);
+    super.new(env, "abort_slots_full", ev_pkg::OpEncode);
+  endfunction
+
+  // Reads as usual, B responses 20,000 cycles after the write, so that the first tile's
+  // bursts hold every write ID while the loads of the next tiles go on
+  virtual function void configure();
+    mem.set_far();
+    mem.write_latency_min = 20_000;
+    mem.write_latency_max = 21_000;
+  endfunction
+
+  // Cycles in a row that the runner has offered a write command, up to the job's end
+  task wait_write_offered(ev_job job, output longint unsigned waited);
+    longint unsigned start = env.ctrl.cycle;
+    waited = 0;
+    while (waited < WaitCycles && !job.done && env.ctrl.cycle - start < 1_000_000) begin
+      @(posedge env.ctrl.clk_i);
+      #(SampleDelay);
+      waited = (env.ctrl.job_state == JobRunState && env.ctrl.encode_state == TileWriteState) ?
+          waited + 1 : 0;
+    end
+  endtask
+
+  virtual task body();
+    ev_job job;
+    ev_job after;
+    longint unsigned waited;
+    longint unsigned start;
+    longint unsigned ack;
+    host.setup();
+    if (!env.ctrl.probes_present) begin
+      ev_tb_log::error(name, "ev_seq's states are not probed, so the write command cannot be seen");
+      return;
+    end
+
+    // ENCODE (16, 8) of 128 KiB shards: eight tiles of 8,192 columns
+    job = encode_job("zero_slow_b", 16, 3, 128 * 1024);
+    for (int unsigned i = 0; i < job.k(); i++) mem.fill_zero(job.shard_addr[i], job.shard_bytes);
+    host.submit(job, 0);
+    wait_write_offered(job, waited);
+    if (waited < WaitCycles) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s: no write command waited %0d cycles for ev_wdma", job.name, WaitCycles));
+      host.wait_done(budget);
+      return;
+    end
+
+    job.prediction.allow(ev_pkg::CplAborted);
+    start = env.ctrl.cycle;
+    host.abort_queue(job.queue, ack, 1_000_000);
+    $display(
+        "MEASURE abort_slots_full: write command offered %0d cycles, ABORT_DONE %0d cycles after the ABORT write",
+        waited, ack - start);
+    check_outcome(job, ev_pkg::CplAborted, 1);
+    host.enable_queue(job.queue);
+
+    // A clean job behind it
+    mem.set_far();
+    after = encode_job("encode_after", 64, 5, 1024);
+    host.submit(after, 0);
+    host.wait_done(budget);
+    check_outcome(after, ev_pkg::CplOk);
+  endtask
+endclass
+
 function automatic ev_test_base create_write_stop_test(string test_name, ev_env env);
   ev_test_write_error_stop write_error_stop;
+  ev_test_abort_slots_full abort_slots_full;
   case (test_name)
     "write_error_stop": begin
       write_error_stop = new(env);
       return write_error_stop;
+    end
+    "abort_slots_full": begin
+      abort_slots_full = new(env);
+      return abort_slots_full;
     end
     default: return null;
   endcase

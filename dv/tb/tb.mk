@@ -64,7 +64,7 @@ TB_TESTS += recover_stop_last_chunk repair_stop_solve_end verify_stop_solve_end 
 TB_TESTS += tail_rewind ring_accounting tail_withdraw
 TB_TESTS += abort_fetch_error_record global_error_rules large_rings
 TB_TESTS += long_rows
-TB_TESTS += write_error_stop
+TB_TESTS += write_error_stop abort_slots_full
 TB_TEST_RUNS = $(addprefix tb-test-,$(TB_TESTS))
 
 .PHONY: tb-selftest tb-test $(TB_TEST_RUNS)
