@@ -160,10 +160,8 @@ Missed or reduced figures
      - A solve drops the prefetched next tile, which costs one more tile load per
        solve.
    * - CI time
-     - ``.ci/run`` on a clean clone of ``9ed9c49`` with an empty HOME and a cold compiler
-       cache ran in 2,824 s with one layout part beside it, every target passing but
-       ``make mutants`` (row 15, whose line had moved, and row 97, since waived; both
-       mended before landing). On ``9a4afcf`` it had passed in 2,500 s (41.7 minutes) on
+     - ``.ci/run`` on a clean clone of ``08b7157`` with an empty HOME passed in 2,617 s
+       (43.6 minutes). On ``9a4afcf`` it had passed in 2,500 s (41.7 minutes) on
        eight cores with nothing else running,
        against the aim of half an hour: ``make formal-ci`` 497 s, 85 of the 86 mutant
        rows killed and row 69 waived. The top-level mutant rows now build four at a time

@@ -985,6 +985,11 @@ default build only), with seed 1, from random initial state and with assertions 
        STATUS_EN, one in a tile with every chunk skipped, and one in an ENCODE of
        1,024 shards (256 in the layout build) of 4 bytes. Each job must end as
        WRITE_ERROR with the event's index and mark, after exactly one stop.
+   * - ``read_fail``
+     - Ten jobs whose loads fail, two of them on the pointer list. The ev_rdma model
+       pulses the read fail event 50 to 400 cycles before the failing load's done.
+       ``job_halt_o`` must be high in the cycle after the event, and each job must end
+       as READ_ERROR with the event's index and status array, after exactly one stop.
    * - ``abort``
      - Aborts from the first cycle of a job into its transforms.
    * - ``reset``
@@ -997,7 +1002,7 @@ default build only), with seed 1, from random initial state and with assertions 
      - 4,000 random three-layer accesses to the parity buffer through its array
        port, reads checked after the read latency, and the read counter.
 
-``make test-seq`` runs these 19 and the stop test below.
+``make test-seq`` runs these 21 and the stop test below.
 
 The unit testbench does not reach the DELTA, VERIFY, RECOVER and REPAIR programs. Its
 ev_loc, ev_kes and ev_fix ports are tied off (commands always ready, no dones, no

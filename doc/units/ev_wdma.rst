@@ -527,3 +527,12 @@ AW may be presented more than 16 cycles after the first error B (the limit of th
 interface), the event must name the shard of that B, every started burst must send as
 many beats as its AW gives, and every B must be in before ``idle_o``. In the m16 build
 the last shard AW came at most two cycles after the error B.
+
+The unit test ``halt`` fills the four command slots with data commands whose B
+responses are held back, offers a fifth and raises ``job_halt_i`` 1 to 300 cycles
+later, as ev_seq does in a stop. The halt stays high until the fifth command is taken
+and the stop pulse follows. Rounds take rows from ev_xform, from the scratchpad and
+zero rows in turn. The test checks that the fifth command was still waiting when the
+halt rose, that no data AW is presented later than the cycle after the halt rises, that
+every started burst sends as many beats as its AW gives, and that every B is in before
+``idle_o``.
