@@ -61,6 +61,12 @@ class ev_axi_mem;
     logic [1:0] resp;
   } error_range_t;
 
+  typedef struct {
+    longint unsigned base;
+    longint unsigned limit;  // last byte, inclusive
+    int unsigned cycles;
+  } delay_range_t;
+
   virtual ev_axi_if vif;
   virtual ev_tb_ctrl_if ctrl;
   string name = "mem";
@@ -83,6 +89,7 @@ class ev_axi_mem;
   int unsigned write_limit = 32;
 
   error_range_t error_ranges[$];
+  delay_range_t write_delays[$];
   ev_mem_listener listeners[$];
 
   // Storage, one entry per 64-byte line
@@ -177,6 +184,32 @@ class ev_axi_mem;
 
   function void clear_error_ranges();
     error_ranges.delete();
+  endfunction
+
+  // Holds back the B response of every write burst that touches the range
+  function void add_write_delay(longint unsigned base, longint unsigned bytes, int unsigned cycles);
+    delay_range_t range;
+    range.base   = base;
+    range.limit  = base + bytes - 1;
+    range.cycles = cycles;
+    write_delays.push_back(range);
+  endfunction
+
+  function void clear_write_delays();
+    write_delays.delete();
+  endfunction
+
+  protected function int unsigned write_delay(ev_pkg::axi_ax_t ax);
+    longint unsigned first = ax.addr;
+    longint unsigned last = (((ax.addr >> LineShift) + ax.len + 1) << LineShift) - 1;
+    int unsigned cycles = 0;
+    foreach (write_delays[i]) begin
+      if (first <= write_delays[i].limit && last >= write_delays[i].base &&
+          write_delays[i].cycles > cycles) begin
+        cycles = write_delays[i].cycles;
+      end
+    end
+    return cycles;
   endfunction
 
   // Drops every transfer in flight; the stored bytes stay
@@ -723,7 +756,7 @@ class ev_axi_mem;
       end
       bresp.id = burst.ax.id;
       bresp.resp = resp;
-      bresp.due = now + latency(1);
+      bresp.due = now + latency(1) + write_delay(burst.ax);
       bresp.seq = burst.seq;
       bresp.burst = burst;
       bresps[bresp.id].push_back(bresp);
