@@ -11,6 +11,7 @@
 `include "ev_tests_host_rules.svh"
 `include "ev_tests_long_rows.svh"
 `include "ev_tests_write_stop.svh"
+`include "ev_tests_write_errors.svh"
 
 function automatic ev_test_base create_test(string test_name, ev_env env);
   ev_test_encode_perf encode_perf;
@@ -296,6 +297,7 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
       if (test == null) test = create_rings_test(test_name, env);
       if (test == null) test = create_long_rows_test(test_name, env);
       if (test == null) test = create_write_stop_test(test_name, env);
+      if (test == null) test = create_write_errors_test(test_name, env);
       return (test != null) ? test : create_host_rules_test(test_name, env);
     end
   endcase
