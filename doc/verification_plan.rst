@@ -259,6 +259,63 @@ Design review findings are named by their failing case. Shapes are written (n, k
        cycles after the error and prints how many started after it. A clean job of
        the same type must complete OK behind each.
      - write-out going on after the first write error
+   * - ``write_error_repair``
+     - REPAIR (256, 224) with 4 KiB shards in four tiles. DECERR on the tile-1 row
+       of a shard located in tile 1, with four shards erased and three located, then
+       SLVERR on the tile-2 row of an erased data shard, with six erased and two
+       located in tile 0. Each completes WRITE_ERROR with DATA_WRITTEN set, the
+       refused shard's index and a bad-shard count of every shard in B. Its status
+       array marks the refused shard WRITE_ERROR, the rest of B UNRECOVERED and every
+       other shard OK. Every output byte holds the model's value or its old one, and
+       the tiles before the refused one hold the model's. A REPAIR of the same queue
+       then completes OK.
+     -
+   * - ``write_error_verify``
+     - VERIFY (128, 96) of a clean stripe and of one with two bad shards, with
+       SLVERR and DECERR on every write into any of its shards. They complete OK and
+       MISMATCH with DATA_WRITTEN clear and their status arrays, no write burst
+       goes into a shard, and the stop watch sees no stop.
+     -
+   * - ``write_error_two_shards``
+     - RECOVER (256, 192) with a data shard (list index 10) and a parity shard (200)
+       erased and refused in tile 1, the B response of the data shard's burst held
+       back 900 cycles and the parity shard's 300, so that the later index is
+       refused first in time. The record names shard 200, the first error response
+       on the bus (host interface, Errors). Shard 10 may read WRITE_ERROR or
+       UNRECOVERED. Then ENCODE (256, 192) with 2 KiB shards and parity shards 200
+       and 202 refused in the same way, whose record names the shard of the first
+       error response and whose status array marks only that shard.
+     -
+   * - ``write_error_status_off``
+     - STATUS_EN clear: ENCODE (128, 64) with DECERR on a parity shard and RECOVER
+       (256, 192) with SLVERR in tile 2 of an erased shard. The records are as with
+       STATUS_EN set, and the status-array bytes are left as they were.
+     -
+   * - ``write_error_next_jobs``
+     - ENCODE (256, 192) with DECERR on a parity shard runs on queue 0 while a
+       RECOVER waits behind it on queue 0, an ENCODE and a REPAIR on queue 1 and a
+       DELTA on queue 2. Every one of them completes OK after it, with the model's
+       outputs, and no global halt is raised.
+     -
+   * - ``write_error_record``
+     - ENCODE (64, 32) with SLVERR on a parity shard, whose record is refused with
+       DECERR and its B response held back 3,000 cycles, while one small ENCODE waits
+       on each of queues 4 to 6. Only this first write into the slot is refused.
+       ``STATUS.HALTED`` is set with cause 2, queue 3 and
+       the job's ring index, and the job's status array marks the refused shard. At
+       most one job runs beside the refused record, its record takes the freed slot
+       and ``CQ_PROD`` moves by that one record only. No other job starts until
+       ``STATUS.HALTED`` is cleared, and then they all complete.
+     -
+   * - ``write_error_abort``
+     - B responses 300 to 400 cycles late. ENCODE (256, 192) and RECOVER (256, 192)
+       with 40 erased are aborted with 6 and 16 writes outstanding. Each completes
+       ABORTED with DATA_WRITTEN set, no status array and the error index 0xFFFF,
+       no burst starts more than 16 cycles after the ABORT write's B, and every
+       output byte holds the model's value or its old one. Then an ENCODE is aborted as soon as
+       its SLVERR comes back, and may complete WRITE_ERROR or ABORTED (host
+       interface, Concurrent requests). A clean ENCODE follows.
+     -
    * - ``fetch_error``
      - Queue 0: a long job, a descriptor whose fetch fails, and one more. The
        FETCH_ERROR record must come after the long job's, with tag 0 and its own
