@@ -47,6 +47,23 @@ class ev_scoreboard extends ev_mem_listener;
   // Shards of each REPAIR that a write burst went to, by list index
   protected bit repair_shards_written[ev_job][int unsigned];
 
+  // Bytes strobed by each job's own write bursts, by line, taken with OKAY or
+  // refused with an error response
+  protected ev_strb_t strobed_ok[ev_job][longint unsigned];
+  protected ev_strb_t strobed_refused[ev_job][longint unsigned];
+
+  // Output bytes of a REPAIR that it may leave unwritten, by line
+  protected ev_strb_t optional_bytes[ev_job][longint unsigned];
+
+  // Bytes each job wrote outside its output bytes and status array
+  protected longint unsigned outside_bytes[ev_job];
+
+  // Jobs that could run when each write burst's address was taken, and the owner
+  // of the burst whose beats the memory is reporting
+  protected ev_job write_could_run[ev_axi_burst][$];
+  protected ev_job beat_owner;
+  protected int unsigned beats_left;
+
   function new(ev_axi_mem mem, ev_job_model model, virtual ev_tb_ctrl_if ctrl);
     this.mem = mem;
     this.model = model;
@@ -76,6 +93,44 @@ class ev_scoreboard extends ev_mem_listener;
   function void submitted(ev_job job);
     pending[job.queue].push_back(job);
     writes.add_job(job);
+    note_repair_rows(job);
+  endfunction
+
+  // REPAIR writes the rows of B tile by tile, so a shard that it locates is written
+  // from the tile in which it joined B. That is no later than the tile of the first
+  // column in which the model's output differs from the shard as submitted, and the
+  // bytes before that tile may stay unwritten.
+  protected function void note_repair_rows(ev_job job);
+    ev_job_expect prediction = job.prediction;
+    longint unsigned tile_bytes;
+    if (prediction == null || job.opcode != ev_pkg::OpRepair) return;
+    tile_bytes = longint'(model.decode_tile_width(job)) * model.symbol_bytes();
+    foreach (prediction.output_shard[i]) begin
+      longint unsigned changed = job.shard_bytes;
+      if (!prediction.output_shard[i]) continue;
+      if (i < prediction.erased.size() && prediction.erased[i]) continue;
+      for (longint unsigned offset = 0; offset < job.shard_bytes; offset++) begin
+        longint unsigned addr = job.shard_addr[i] + offset;
+        longint unsigned line = addr >> 6;
+        if (prediction.out_mask.exists(
+                line
+            ) && prediction.out_mask[line][addr%64] &&
+                prediction.out_data[line][(addr%64)*8+:8] != mem.read_byte(
+                addr
+            )) begin
+          changed = offset;
+          break;
+        end
+      end
+      for (longint unsigned offset = 0; offset < changed / tile_bytes * tile_bytes; offset++) begin
+        longint unsigned addr = job.shard_addr[i] + offset;
+        ev_strb_t mask = ev_strb_t'(1) << (addr % 64);
+        if (optional_bytes.exists(job) && optional_bytes[job].exists(addr >> 6)) begin
+          mask |= optional_bytes[job][addr>>6];
+        end
+        optional_bytes[job][addr>>6] = mask;
+      end
+    end
   endfunction
 
   // A pending job that software takes back before it ran, replaced by another
@@ -88,6 +143,7 @@ class ev_scoreboard extends ev_mem_listener;
         end
         pending[old_job.queue][i] = new_job;
         writes.add_job(new_job);
+        note_repair_rows(new_job);
         return;
       end
     end
@@ -126,6 +182,12 @@ class ev_scoreboard extends ev_mem_listener;
     cq_cons  = 0;
     cq_phase = 1;
     repair_shards_written.delete();
+    strobed_ok.delete();
+    strobed_refused.delete();
+    optional_bytes.delete();
+    outside_bytes.delete();
+    write_could_run.delete();
+    beats_left = 0;
     writes.on_reset();
   endfunction
 
@@ -149,34 +211,25 @@ class ev_scoreboard extends ev_mem_listener;
     return 0;
   endfunction
 
-  // Address phases: read lines must be inputs, and write bursts to a job's
-  // outputs mark it as having written data. Which job a read belongs to is
-  // left to the write check.
+  // Read lines must be inputs. Which job a read belongs to is left to the write
+  // check, and a write burst is its owner's (see write_burst).
   virtual function void address_accepted(bit is_write, ev_pkg::axi_ax_t ax, longint unsigned cycle);
     ev_job jobs[$];
     longint unsigned first = ax.addr >> 6;
+    if (is_write) return;
     live_jobs(jobs);
     for (longint unsigned line = first; line <= first + ax.len; line++) begin
       bit claimed = 0;
-      if (!is_write) begin
-        if (in_rings(line)) continue;
-        foreach (jobs[j]) if (jobs[j].prediction.read_lines.exists(line)) claimed = 1;
-        if (!claimed) begin
-          ev_tb_log::error(name, $sformatf(
-                           "read of line 0x%0h (AR addr 0x%0h len %0d) is no live job's input",
-                           line << 6,
-                           ax.addr,
-                           ax.len
-                           ));
-          return;
-        end
-      end else begin
-        foreach (jobs[j]) begin
-          if (jobs[j].prediction.out_mask.exists(line)) begin
-            jobs[j].shard_write_issued = 1;
-            jobs[j].started = 1;
-          end
-        end
+      if (in_rings(line)) continue;
+      foreach (jobs[j]) if (jobs[j].prediction.read_lines.exists(line)) claimed = 1;
+      if (!claimed) begin
+        ev_tb_log::error(name, $sformatf(
+                         "read of line 0x%0h (AR addr 0x%0h len %0d) is no live job's input",
+                         line << 6,
+                         ax.addr,
+                         ax.len
+                         ));
+        return;
       end
     end
   endfunction
@@ -189,6 +242,9 @@ class ev_scoreboard extends ev_mem_listener;
     ev_job owner;
     live_jobs(jobs);
     if (is_write) begin
+      ev_job candidates[$];
+      writes.running_candidates(jobs, candidates);
+      write_could_run[burst] = candidates;
       writes.write_accepted(burst, jobs);
       return;
     end
@@ -209,11 +265,87 @@ class ev_scoreboard extends ev_mem_listener;
     writes.transfer_done(burst);
   endfunction
 
+  // The memory reports a burst whole, then each of its beats, so the owner found
+  // here is the one that write_beat charges the bytes to
   virtual function void write_burst(ev_axi_burst burst, const ref ev_axi_wbeat beats[$]);
     ev_job jobs[$];
+    ev_job candidates[$];
+    bit to_shard;
     live_jobs(jobs);
+    if (write_could_run.exists(burst)) begin
+      candidates = write_could_run[burst];
+      write_could_run.delete(burst);
+    end else begin
+      writes.running_candidates(jobs, candidates);
+    end
     writes.check_burst(burst, beats, jobs, cq_base, cq_entries);
     note_repair_burst(burst, beats, jobs);
+    beat_owner = burst_owner(burst, beats, jobs, candidates, to_shard);
+    beats_left = beats.size();
+    if (beat_owner != null && to_shard) begin
+      beat_owner.shard_write_issued = 1;
+      beat_owner.started = 1;
+    end
+  endfunction
+
+  protected static function bit holds(const ref ev_job jobs[$], input ev_job job);
+    foreach (jobs[i]) if (jobs[i] == job) return 1;
+    return 0;
+  endfunction
+
+  protected static function bit in_output_shard(ev_job job, longint unsigned addr);
+    longint unsigned line = addr >> 6;
+    if (job.prediction == null) return 0;
+    if (job.prediction.out_mask.exists(line) && job.prediction.out_mask[line][addr%64]) return 1;
+    foreach (job.prediction.output_shard[i]) begin
+      if (job.prediction.output_shard[i] && addr >= job.shard_addr[i] &&
+          addr < job.shard_addr[i] + job.shard_bytes) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  protected static function bit in_status_array(ev_job job, longint unsigned addr);
+    return job.status_enabled() && addr >= job.status_addr && addr < job.status_addr + job.n;
+  endfunction
+
+  // A write burst belongs to the job whose output shard or status array holds its
+  // first strobed byte. Of several such jobs, the first that could run when the
+  // address was taken is chosen, and the ordering rules of the write check make
+  // that one job in every test. A record and a burst into no live buffer have no owner.
+  protected function ev_job burst_owner(ev_axi_burst burst, const ref ev_axi_wbeat beats[$],
+                                        const ref ev_job jobs[$], const ref ev_job candidates[$],
+                                        output bit to_shard);
+    longint unsigned addr = 0;
+    bit found = 0;
+    ev_job fallback;
+    bit fallback_shard = 0;
+    to_shard = 0;
+    foreach (beats[b]) begin
+      if (found || beats[b].strb == '0) continue;
+      for (int unsigned lane = 0; lane < 64; lane++) begin
+        if (beats[b].strb[lane] && !found) begin
+          addr  = (((burst.ax.addr >> 6) + b) << 6) + lane;
+          found = 1;
+        end
+      end
+    end
+    if (!found || in_cq(addr)) return null;
+    foreach (jobs[j]) begin
+      bit shard = in_output_shard(jobs[j], addr);
+      if (!shard && !in_status_array(jobs[j], addr)) continue;
+      if (holds(candidates, jobs[j])) begin
+        to_shard = shard;
+        return jobs[j];
+      end
+      if (fallback == null) begin
+        fallback = jobs[j];
+        fallback_shard = shard;
+      end
+    end
+    to_shard = fallback_shard;
+    return fallback;
   endfunction
 
   // REPAIR writes only shards in B, so the shard that holds a burst's first
@@ -246,46 +378,91 @@ class ev_scoreboard extends ev_mem_listener;
   virtual function void write_beat(longint unsigned line, ev_line_t data, ev_strb_t strb,
                                    logic [1:0] resp, longint unsigned beat_cycle);
     ev_job jobs[$];
+    ev_job owner;
+    ev_strb_t taken = '0;
     bit record_slot[int unsigned];
+    if (beats_left != 0) begin
+      owner = beat_owner;
+      beats_left--;
+    end
     if (strb == '0) return;
-    live_jobs(jobs);
+    if (owner == null) live_jobs(jobs);
     for (int unsigned lane = 0; lane < 64; lane++) begin
       longint unsigned addr = (line << 6) + lane;
       byte unsigned value = data[lane*8+:8];
-      bit claimed = 0;
       if (!strb[lane]) continue;
       if (in_cq(addr)) begin
         if (resp == ev_pkg::AxiRespOkay) record_slot[(addr-cq_base)/ev_pkg::CplBytes] = 1;
         continue;
       end
-      foreach (jobs[j]) begin
-        ev_job job = jobs[j];
-        if (job.prediction.out_mask.exists(line) && job.prediction.out_mask[line][lane]) begin
-          claimed = 1;
-          job.written_bytes++;
-          job.last_write_cycle = beat_cycle;
-          if (resp == ev_pkg::AxiRespOkay && value != job.prediction.out_data[line][lane*8+:8]) begin
-            job.wrong_bytes++;
-            if (job.wrong_bytes <= mismatch_reports) begin
-              ev_tb_log::error(name, $sformatf(
-                               "%s wrote 0x%02h at 0x%0h, expected 0x%02h",
-                               job.describe(),
-                               value,
-                               addr,
-                               job.prediction.out_data[line][lane*8+:8]
-                               ));
-            end
+      if (owner == null) begin
+        report_stray_write(addr, jobs);
+      end else if (owner.prediction.out_mask.exists(
+              line
+          ) && owner.prediction.out_mask[line][lane]) begin
+        taken[lane] = 1;
+        owner.written_bytes++;
+        owner.last_write_cycle = beat_cycle;
+        if (resp == ev_pkg::AxiRespOkay && value != owner.prediction.out_data[line][lane*8+:8]) begin
+          owner.wrong_bytes++;
+          if (owner.wrong_bytes <= mismatch_reports) begin
+            ev_tb_log::error(name, $sformatf(
+                             "%s wrote 0x%02h at 0x%0h, expected 0x%02h",
+                             owner.describe(),
+                             value,
+                             addr,
+                             owner.prediction.out_data[line][lane*8+:8]
+                             ));
           end
-        end else if (job.status_enabled() && addr >= job.status_addr &&
-                     addr < job.status_addr + job.n) begin
-          claimed = 1;
-          job.status_written = 1;
-          if (job.status_first_cycle == 0) job.status_first_cycle = beat_cycle;
         end
+      end else if (in_status_array(owner, addr)) begin
+        taken[lane] = 1;
+        owner.status_written = 1;
+        if (owner.status_first_cycle == 0) owner.status_first_cycle = beat_cycle;
+      end else begin
+        report_outside_write(owner, addr);
       end
-      if (!claimed) report_stray_write(addr, jobs);
     end
+    if (taken != '0) note_strobes(owner, line, taken, resp == ev_pkg::AxiRespOkay);
     foreach (record_slot[slot]) record_landed(slot, beat_cycle);
+  endfunction
+
+  protected function void note_strobes(ev_job job, longint unsigned line, ev_strb_t taken,
+                                       bit okay);
+    if (okay) begin
+      if (strobed_ok.exists(job) && strobed_ok[job].exists(line)) taken |= strobed_ok[job][line];
+      strobed_ok[job][line] = taken;
+    end else begin
+      if (strobed_refused.exists(job) && strobed_refused[job].exists(line)) begin
+        taken |= strobed_refused[job][line];
+      end
+      strobed_refused[job][line] = taken;
+    end
+  endfunction
+
+  protected function ev_strb_t strobes_of(ev_job job, longint unsigned line, bit okay);
+    if (okay)
+      return (strobed_ok.exists(job) && strobed_ok[job].exists(line)) ? strobed_ok[job][line] : '0;
+    return (strobed_refused.exists(
+        job
+    ) && strobed_refused[job].exists(
+        line
+    )) ? strobed_refused[job][line] : '0;
+  endfunction
+
+  // A byte of the owner's burst that is none of its output bytes and not in its
+  // status array, for example a column of a tile that failed its check
+  protected function void report_outside_write(ev_job job, longint unsigned addr);
+    if (!outside_bytes.exists(job)) outside_bytes[job] = 0;
+    outside_bytes[job]++;
+    if (outside_bytes[job] > mismatch_reports) return;
+    if (job.prediction.data_lines.exists(addr >> 6)) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s wrote its systematic shard at 0x%0h", job.describe(), addr));
+    end else begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s wrote 0x%0h, which is none of its output bytes", job.describe(), addr));
+    end
   endfunction
 
   protected function void report_stray_write(longint unsigned addr, const ref ev_job jobs[$]);
@@ -413,7 +590,8 @@ class ev_scoreboard extends ev_mem_listener;
       ev_tb_log::error(name, $sformatf("%s record has reserved bits set", who));
     end
 
-    // DATA_WRITTEN against what the bus carried
+    // DATA_WRITTEN is set when the job issued a shard write burst, and a shard
+    // write error implies one
     if (record.flags[RecordDataWrittenBit] != job.shard_write_issued) begin
       ev_tb_log::error(name, $sformatf(
                        "%s DATA_WRITTEN is %0d, shard write bursts issued: %0d",
@@ -421,6 +599,8 @@ class ev_scoreboard extends ev_mem_listener;
                        record.flags[RecordDataWrittenBit],
                        job.shard_write_issued
                        ));
+    end else if (seen == ev_pkg::CplWriteError && !record.flags[RecordDataWrittenBit]) begin
+      ev_tb_log::error(name, $sformatf("%s WRITE_ERROR without DATA_WRITTEN", who));
     end
     if (job.wrong_bytes != 0) begin
       ev_tb_log::error(name, $sformatf("%s wrote %0d wrong bytes", who, job.wrong_bytes));
@@ -485,7 +665,65 @@ class ev_scoreboard extends ev_mem_listener;
     if (stopped && seen != ev_pkg::CplAborted) check_status_array(job, seen, record);
     if (stopped && record.error_index != ErrorIndexPointerList)
       check_stop_counts(job, record, seen);
+    if (stopped) check_kept_bytes(job);
     if (repair_shards_written.exists(job)) repair_shards_written.delete(job);
+    if (strobed_ok.exists(job)) strobed_ok.delete(job);
+    if (strobed_refused.exists(job)) strobed_refused.delete(job);
+    if (optional_bytes.exists(job)) optional_bytes.delete(job);
+  endfunction
+
+  // A stopped job leaves what it wrote: every output byte taken with OKAY still
+  // holds the predicted value when the record lands
+  protected function void check_kept_bytes(ev_job job);
+    longint unsigned changed = 0;
+    longint unsigned first = 0;
+    if (!strobed_ok.exists(job)) return;
+    foreach (strobed_ok[job][line]) begin
+      ev_strb_t mask = strobed_ok[job][line];
+      ev_line_t stored;
+      if (!job.prediction.out_mask.exists(line)) continue;
+      mask &= job.prediction.out_mask[line];
+      if (mask == '0) continue;
+      stored = mem.get_line(line);
+      for (int unsigned lane = 0; lane < 64; lane++) begin
+        if (mask[lane] && stored[lane*8+:8] != job.prediction.out_data[line][lane*8+:8]) begin
+          if (changed == 0) first = (line << 6) + lane;
+          changed++;
+        end
+      end
+    end
+    if (changed != 0) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s %s: %0d bytes that it wrote no longer hold their value, the first at 0x%0h",
+                       job.describe(),
+                       job.seen_status.name(),
+                       changed,
+                       first
+                       ));
+    end
+  endfunction
+
+  // Every byte of the status array must come in a strobed beat of the job, taken or refused
+  protected function void check_status_strobes(ev_job job);
+    longint unsigned missing = 0;
+    longint unsigned first = 0;
+    for (longint unsigned addr = job.status_addr; addr < job.status_addr + job.n; addr++) begin
+      ev_strb_t strobes = strobes_of(job, addr >> 6, 1) | strobes_of(job, addr >> 6, 0);
+      if (!strobes[addr%64]) begin
+        if (missing == 0) first = addr;
+        missing++;
+      end
+    end
+    if (missing != 0) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s %s left %0d of its %0d status bytes unwritten, the first at 0x%0h",
+                       job.describe(),
+                       job.seen_status.name(),
+                       missing,
+                       job.n,
+                       first
+                       ));
+    end
   endfunction
 
   // Bad-shard count and solves of a job stopped by an error or an abort, as they
@@ -563,6 +801,8 @@ class ev_scoreboard extends ev_mem_listener;
     end
     if (job.status_enabled() && !job.status_written) begin
       ev_tb_log::error(name, $sformatf("%s %s without its status array", who, seen.name()));
+    end else if (job.status_enabled()) begin
+      check_status_strobes(job);
     end
     if (job.opcode == ev_pkg::OpRecover && record.bad_count != job.prediction.bad_count) begin
       ev_tb_log::error(name, $sformatf(
@@ -691,6 +931,8 @@ class ev_scoreboard extends ev_mem_listener;
     ev_job_expect prediction = job.prediction;
     string who = job.describe();
     int unsigned missing = 0;
+    longint unsigned unwritten = 0;
+    longint unsigned first_unwritten = 0;
 
     if (record.error_index != ErrorIndexNone) begin
       ev_tb_log::error(name, $sformatf(
@@ -724,21 +966,39 @@ class ev_scoreboard extends ev_mem_listener;
                        ));
     end
 
-    // Every output byte must be in memory now
+    // Every output byte must have come in a strobed beat of the job that memory
+    // took, and be in memory now
     foreach (prediction.out_mask[line]) begin
       ev_line_t stored = mem.get_line(line);
+      ev_strb_t needed = prediction.out_mask[line] & ~strobes_of(job, line, 1);
+      if (optional_bytes.exists(job) && optional_bytes[job].exists(line)) begin
+        needed &= ~optional_bytes[job][line];
+      end
       for (int lane = 0; lane < 64; lane++) begin
+        if (needed[lane]) begin
+          if (unwritten == 0) first_unwritten = (line << 6) + lane;
+          unwritten++;
+        end
         if (prediction.out_mask[line][lane]) begin
           checked_bytes++;
           if (stored[lane*8+:8] != prediction.out_data[line][lane*8+:8]) missing++;
         end
       end
     end
+    if (unwritten != 0) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s never wrote %0d of its output bytes, the first at 0x%0h",
+                       who,
+                       unwritten,
+                       first_unwritten
+                       ));
+    end
     if (missing != 0) begin
       ev_tb_log::error(name, $sformatf(
                        "%s left %0d output bytes different from the model", who, missing));
     end
 
+    if (job.status_enabled()) check_status_strobes(job);
     if (job.status_enabled() && prediction.check_status_array) begin
       for (int unsigned i = 0; i < job.n; i++) begin
         byte unsigned code = mem.read_byte(job.status_addr + i);
