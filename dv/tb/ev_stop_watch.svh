@@ -47,12 +47,13 @@ class ev_stop_record;
   endfunction
 endclass
 
-// Watches the AXI4 manager and the register port. A job's data bursts are told
-// apart by address: reads of its pointer list, shards or new data, and writes
-// into its output shards. The status array, the record and descriptor fetches
-// are never a job's data. We stop counting a job's bursts once its status array
-// or its record is written, because the next job may start before the record
-// lands.
+// Watches the AXI4 manager and the register port. A job's data bursts are
+// reads of its pointer list, shards or new data, and writes into its output
+// shards. The status array, the record and descriptor fetches are never a job's
+// data. Jobs run one at a time, so of the jobs that may touch a burst's lines we
+// take only those that can be running, as the write check sees dispatch order.
+// We stop counting a job's bursts once its status array or its record is
+// written, because the next job may start before the record lands.
 class ev_stop_watch;
   localparam int unsigned StopCycles = 16;
 
@@ -284,11 +285,24 @@ class ev_stop_watch;
     end
   endfunction
 
+  // A burst is a watched job's when it touches the job's buffers and the job can
+  // still be running. A job stops running once a later job has shown itself on
+  // the bus (the write check's view of dispatch order), or once its status array
+  // or record is written.
   protected function void burst_started(ev_stop_burst burst);
+    ev_job live[$];
+    ev_job candidates[$];
+    bit ordered = 0;
     foreach (watched[job]) begin
       ev_stop_record   state = watched[job];
       longint unsigned late;
       if (ended(job) || !owns_burst(job, burst)) continue;
+      if (!ordered) begin
+        live_jobs(live);
+        sb.writes.running_candidates(live, candidates);
+        ordered = 1;
+      end
+      if (!contains(candidates, job)) continue;
       burst.owners.push_back(state);
       state.open_bursts++;
       if (state.has_error) begin
