@@ -230,17 +230,31 @@ Weaknesses found by review
        watch of the top-level tests has not seen it, and no test stalls the scratchpad
        on purpose behind an error beat.
    * - Stop watch by address
-     - The stop watch of the top-level tests assigns a burst to a job by its address. A
-       job that shares buffers with an aborted job, or with a stopped job that has
-       ``STATUS_EN`` off, and starts before that job's record lands, could be blamed for
-       its bursts. No test does this.
+     - The stop watch takes a burst as a stopped job's when it touches the job's buffers
+       and the job can still be running, which it judges from the dispatch order that
+       the bus shows: once a later job has a transfer that is its own alone, the
+       stopped job's count ends. The ports do not show a dispatch, so a burst that both
+       the stopped job and the job dispatched after it may touch, started after the
+       stopped job's transfers have all ended and before the later job's first transfer
+       of its own, still counts as the stopped job's. That first transfer is a read of
+       the later job's pointer list, because no shard can be addressed before its entry
+       has been read, so the case needs two jobs that share pointer-list lines as well
+       as shards. It would show as late bursts of the stopped job, a false failure
+       rather than a missed one.
    * - Scoreboard of written shards
-     - The end-of-job check compares memory with the model, so a byte that already held
-       the right value counts as written, and ``DATA_WRITTEN`` is checked only against
-       any shard burst being issued. ``long_rows`` and ``long_rows_sweep`` also check
-       the write strobes of every output byte and of the 64 bytes on either side of
-       each output shard, the other tests do not. An RTL assertion stops the run, so
-       the jobs after it in the same test are not checked.
+     - Each write burst belongs to the job whose output shard or status array holds its
+       first strobed byte, of the jobs that can be running. A job that completes with
+       the model's status must have had every output byte and every status byte in a
+       strobed beat of its own bursts, and no job may strobe a byte outside its output
+       bytes and status array. The host interface never asks for a byte to be written
+       exactly once, so a byte written twice passes. REPAIR writes the rows of B tile
+       by tile, and a shard that it locates joins B no later than the tile of the first
+       column that the model changes in it, so the bytes of that shard before this tile
+       may stay unwritten.
+       Two jobs that can both be running and both hold a burst's first byte, which
+       needs shared output buffers, give the burst to the first of them in queue order.
+       An RTL assertion stops the run, so the jobs after it in the same test are not
+       checked.
    * - REPAIR beyond its bound
      - The requirements say REPAIR outside 2e + f <= n - k either corrects or fails.
        No decoder can promise that, because a column can lie closer to another

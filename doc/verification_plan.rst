@@ -59,8 +59,10 @@ failed. A run that crashes, times out or does not print that line fails.
      - Watches the bus through the memory. Every read must fall in a ring or in an
        input of a job in flight. Every written byte must belong to an output of a job
        in flight and equal the predicted value, or to its status array, or to the
-       completion ring. Each record is checked when it lands. Its write check
-       (``ev_write_check``) takes every write burst whole, requires it to land in
+       completion ring. A write burst is the job's whose output shard or status array
+       holds its first strobed byte, of the jobs that can be running, and every byte
+       of it is charged to that job alone. Each record is checked when it lands. Its
+       write check (``ev_write_check``) takes every write burst whole, requires it to land in
        a buffer of a job that can be running when its address is taken, or in the
        completion ring, and keeps the burst statistics of shard writes for the
        tests. The buffers are taken from the descriptors. A job with a transfer open
@@ -77,9 +79,11 @@ failed. A run that crashes, times out or does not print that line fails.
        write that sets ``Q_CTRL.ABORT``, for the job of that queue that is running
        and for any job of the queue that then completes ABORTED (host interface,
        Abort). A burst is the job's when one of its lines is one that the job may
-       read or write, so status-array and record writes and descriptor fetches never
-       count. We stop counting a job's bursts once its status array or its record is
-       written, because the next job may start beside the record. When the record
+       read or write and the job can be running in the dispatch order that the write
+       check sees, so status-array and record writes and descriptor fetches never
+       count, and neither does a burst that starts after a later job has a transfer
+       of its own. We stop counting a job's bursts once its status array or its
+       record is written, because the next job may start beside the record. When the record
        lands, every burst of the job that was open at the stop or started after it
        must have finished. A READ_ERROR or WRITE_ERROR record also needs an error
        response that the watch saw on the job's data, and an ABORTED record an ABORT
@@ -99,10 +103,11 @@ Checks made on every job
   its record by the end of the test.
 * Status, tag, bad-shard count, error index, solves, UNLOCATED and the reserved
   fields match the model. DATA_WRITTEN must equal what the bus carried, which is
-  whether a write burst to one of the job's shards was accepted. For a FAILED REPAIR
-  without erasures the model also says whether a tile before the failing one
-  located a shard, by running the REPAIR again over those tiles alone, and
-  DATA_WRITTEN must agree with it.
+  whether the job issued a write burst into one of its output shards (a burst being
+  the job's as the scoreboard charges it), and a WRITE_ERROR record must have it set.
+  For a FAILED REPAIR without erasures the model also says whether a tile before the
+  failing one located a shard, by running the REPAIR again over those tiles alone,
+  and DATA_WRITTEN must agree with it.
 * A job stopped by an error or an abort reports the bad-shard count and solves as
   they stood at the stop, so each is held to a range. B and the suspects only grow
   and the solves only add up. A REPAIR's count lies between the shards that the bus
@@ -115,8 +120,16 @@ Checks made on every job
   REPAIR stopped by an error must equal the number of shards marked UNRECOVERED or
   WRITE_ERROR, plus at most those marked READ_ERROR. A pointer-list READ_ERROR is
   held to none of this.
-* A job that completes OK has every predicted output byte in memory, and its
-  stripe, read back from memory, has a zero syndrome in every column. This codeword
+* A job that completes with the model's status has every predicted output byte in
+  memory, and each of them came in a strobed beat of the job's own bursts that the
+  memory took with OKAY, so a byte that already held the right value does not count.
+  The one exception is a shard that REPAIR locates: REPAIR writes the rows of B tile
+  by tile, and the shard joins B no later than the tile of the first column that the
+  model changes in it, so only its bytes from that tile on must be written. Every byte
+  of the status array, when the job writes one, must likewise come in a strobed beat
+  of the job, taken or refused. The host interface asks for no byte to be written
+  exactly once, so repeats pass. A job that completes OK also has a stripe that, read
+  back from memory, has a zero syndrome in every column. This codeword
   check uses the stripe-level model directly and does not depend on the predicted
   bytes. For DELTA the new data is read in place of shard j, as software would
   write it afterwards.
@@ -145,9 +158,11 @@ Checks made on every job
   as not started when software replaces its slot or its queue's abort is
   acknowledged.
 * The status array is written after the last shard write, and only with STATUS_EN.
+* No byte that a job's bursts strobe may lie outside its output bytes and its status
+  array, a tile that failed its check included.
 * A job stopped by an error or an abort may leave some outputs unwritten, but every
-  byte that it did write must equal the predicted value, and nothing is written into
-  its buffers after its record.
+  byte that it did write must equal the predicted value and still hold it when its
+  record lands, and nothing is written into its buffers after its record.
 * At an abort acknowledgement, a job of that queue that has moved any data must
   already have its record.
 * INVALID and FETCH_ERROR jobs move no data (an INVALID RECOVER or REPAIR with too
@@ -2570,7 +2585,8 @@ Not covered yet
   and its record has been formed, which the bus does not show before the record's data
   arrives, so in that time such a read can be either job's. A job whose reads are all
   of this kind counts as started only from its first transfer that is its own alone.
-  A write burst still marks every live job with an output byte in its lines.
+  A write burst is charged to one job only, the first in queue order of the jobs
+  that can be running and hold its first strobed byte.
 * Write-out beats per cycle are printed by ``host_write_bursts`` and have no target.
 
 * The gated clocks are checked in the power tests only, and on the behavioural model of
