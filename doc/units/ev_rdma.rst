@@ -129,17 +129,29 @@ is valid exactly one cycle after the request handshake and has no ready.
 Stop and errors
 ---------------
 
-``job_stop_i`` cancels every command accepted up to and including that cycle. The
-walker and splitter drop their work at once. No new scratchpad write is presented
-after the cycle of the stop, and every beat that returns for a cancelled command is
-accepted and discarded. A cancelled command stays in its slot until its last burst
-has returned, so its slot number in the ID contexts stays meaningful, and it then
-leaves without a ``load_done``. A command that ends in the cycle of the stop is not
-cancelled and gives its ``load_done`` in that cycle, because ``load_done`` is made
-from the slot registers alone (see Paths through the cut below). ev_seq is then
-in its drain state, and it could already get a ``load_done`` in the cycles between
-its decision to stop and the stop pulse. Commands accepted after the stop run
-normally.
+``job_stop_i`` cancels every command accepted up to and including that cycle.
+``job_halt_i`` is ev_seq's stop level. It is high from the first cycle of ev_seq's
+stop to the cycle before the stop pulse, and it cancels the commands in the slots in
+every cycle that it is high, so a command accepted while it is high is cancelled as it
+is taken. A stop can last thousands of cycles, because ev_seq waits there until a
+command that it has offered is taken, and a write command can wait for a free slot of
+ev_wdma until the B responses of slow memory return. Without the halt a load in flight
+would keep reading all that time, past the 16 cycles that the host interface allows
+after the error response or the ABORT write's B. Descriptor fetches belong to no job
+and are not affected.
+
+A halt and a stop act alike. The walker and splitter drop their work at once. No burst
+of a cancelled command enters the AR queue after the first cycle of the halt or stop,
+so only the two bursts that the queue can hold may still go out after it, and while
+``ARREADY`` stays high the last of them goes out at most two cycles later. No new scratchpad write is presented
+after that cycle, and every beat that returns for a cancelled command is accepted and
+discarded. A cancelled command stays in its slot until its last burst has returned, so
+its slot number in the ID contexts stays meaningful, and it then leaves without a
+``load_done``. A command that ends in the first cycle of the halt or stop is not
+cancelled and gives its ``load_done`` in that cycle, because ``load_done`` is made from
+the slot registers alone (see Paths through the cut below), so ev_seq can still get a
+``load_done`` in the first cycle of its stop state. Commands accepted after the stop
+run normally.
 
 The scratchpad write queue may still hold, or take in the cycle of the stop, writes
 of the cancelled commands. A write whose slot is cancelled or failed is dropped at
@@ -381,6 +393,9 @@ Ports
    * - ``job_ctx_i``, ``job_start_i``, ``job_stop_i``
      - in
      - Job context, start pulse, stop pulse from ev_seq.
+   * - ``job_halt_i``
+     - in
+     - High while ev_seq is stopping the job, up to its stop pulse.
    * - ``load_valid_i``, ``load_ready_o``, ``load_i``
      - in, out, in
      - Load command (``load_cmd_t``).
@@ -432,9 +447,9 @@ Each module ends with its concurrent assertions. Together they check that:
   more than 64 beats, and at most ``max_reads`` IDs are busy;
 * the R FIFO, the plan FIFO and the pointer-table port never overflow, and only
   one user drives the table port in a cycle;
-* no scratchpad write is presented after the cycle of ``job_stop_i`` unless it was
-  presented and not taken in that cycle, so the write queued behind one taken in the
-  stop cycle must be dropped;
+* no scratchpad write is presented after a cycle of ``job_stop_i`` or ``job_halt_i``
+  unless it was presented and not taken in that cycle, so the write queued behind one
+  taken in that cycle must be dropped;
 * the count of every command slot stays in range, ``load_done`` never fires while
   ``idle_o`` is high, and a job never starts with loads in progress or with a busy ID
   other than that of a descriptor fetch, which belongs to no job and can return in

@@ -569,8 +569,9 @@ generator offer nothing new, a load or write command that is already offered
 waits for its ready (a valid never drops without a handshake), and then
 ``job_stop_o`` pulses, which cancels every command that the DMA units still hold.
 ``job_halt_o`` is high in every cycle of ``STOP``, and ev_wdma cancels its data
-commands on it already, so an offered write command that waits for a command slot does
-not keep the write-out going until a slot retires.
+commands and ev_rdma its loads on it already, so an offered write command that waits
+for a command slot keeps neither the write-out nor the job's reads going until a slot
+retires.
 A pass that is offered is also handed over, and any pass in ev_xform runs to its
 ``pass_done``. ev_wdma keeps taking and discarding the beats of
 a write-out pass after the stop. Dones that arrive after the stop are ignored, and

@@ -42,6 +42,7 @@ module ev_rdma #(
     input job_ctx_t job_ctx_i,
     input logic     job_start_i,
     input logic     job_stop_i,
+    input logic     job_halt_i,
 
     // Load commands
     input  logic       load_valid_i,
@@ -547,6 +548,12 @@ module ev_rdma #(
   assign fail_now   = err_event_q && !err_q && !job_stop_i && !job_start_i;
   assign job_failed = err_q && !job_stop_i && !job_start_i;
 
+  // ev_seq's halt cancels the job's commands from its first cycle, as the stop pulse
+  // that ends it does, so that no read of the job starts while ev_seq waits there
+  logic halt;
+
+  assign halt = job_stop_i || job_halt_i;
+
   // The first error also leaves at once, a cycle after it fails the slots, because its
   // load_done waits for every read of the head command and the job must stop its
   // write-out long before that
@@ -569,8 +576,8 @@ module ev_rdma #(
       err_q <= 1'b0;
       err_index_q <= '0;
     end else begin
-      // Every command of the job is cancelled by a stop, so an error in its cycle is too
-      err_event_q <= err_valid && !cancelled_q[err_slot] && !job_stop_i;
+      // Every command of the job is cancelled by a halt, so an error in its cycle is too
+      err_event_q <= err_valid && !cancelled_q[err_slot] && !halt;
       err_slot_q <= err_slot;
       err_row_q <= err_row;
       err_pointers_q <= err_pointers;
@@ -628,7 +635,7 @@ module ev_rdma #(
         if (alloc && alloc_ptr_q == index) begin
           valid_q[slot] <= 1'b1;
           queued_q[slot] <= 1'b1;
-          cancelled_q[slot] <= job_stop_i;
+          cancelled_q[slot] <= halt;
           failed_q[slot] <= job_failed || fail_now;
           walk_done_q[slot] <= job_failed || fail_now;
           nonzero_q[slot] <= 1'b0;
@@ -640,7 +647,7 @@ module ev_rdma #(
           if (take_valid && take_slot == index) queued_q[slot] <= 1'b0;
           if (walk_done_valid && walk_done_slot == index) walk_done_q[slot] <= 1'b1;
           if (nonzero_valid && nonzero_slot == index) nonzero_q[slot] <= 1'b1;
-          if (job_stop_i && valid_q[slot]) cancelled_q[slot] <= 1'b1;
+          if (halt && valid_q[slot]) cancelled_q[slot] <= 1'b1;
           if (fail_now && valid_q[slot]) failed_q[slot] <= 1'b1;
         end
         if (setup_valid && setup_slot == index) begin
@@ -663,8 +670,8 @@ module ev_rdma #(
     load_done_o.error = failed_q[head];
     load_done_o.error_index = failed_q[head] ? err_index_q : ev_pkg::NoShard;
   end
-  // A command that retires in the cycle of a stop is still reported. Only the slots
-  // cancelled by the stop, from the next cycle on, are not.
+  // A command that retires in the first cycle of a halt or stop is still reported. Only
+  // the slots cancelled by it, from the next cycle on, are not.
   assign load_done_valid_o = retire && !cancelled_q[head];
 
   // The busy flags of the return path and the realigner are taken a cycle late. Each
@@ -717,10 +724,10 @@ module ev_rdma #(
   ) <= 32'(desc_outstanding)) && !ptr_valid && !data_valid && !align_busy && !wrmux_busy)
   else $error("ev_rdma: job started with loads in progress");
 
-  // Only a write already offered and not taken in the stop cycle may stay. A write
+  // Only a write already offered and not taken in a halt or stop cycle may stay. A write
   // taken in that cycle leaves the queue, and the entry behind it must be dropped.
   a_no_write_after_stop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_stop_i |=> !spad_wr_valid_o || $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halt |=> !spad_wr_valid_o || $past(
       spad_wr_valid_o && !spad_wr_ready_i
   ))
   else $error("ev_rdma: scratchpad write presented after a stop");

@@ -379,6 +379,7 @@ module ev_top #(
       .job_ctx_i(job_ctx),
       .job_start_i(job_start),
       .job_stop_i(job_stop),
+      .job_halt_i(job_halt),
       .load_valid_i(load_valid),
       .load_ready_o(load_ready),
       .load_i(load),

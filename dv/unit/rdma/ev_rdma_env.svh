@@ -155,6 +155,7 @@ class ev_rdma_env;
     vif.job_ctx = '0;
     vif.job_start = 0;
     vif.job_stop = 0;
+    vif.job_halt = 0;
     vif.load_valid = 0;
     vif.load = '0;
     vif.ptr_req_valid = 0;

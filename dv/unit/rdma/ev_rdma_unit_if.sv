@@ -16,6 +16,7 @@ interface ev_rdma_unit_if (
   ev_pkg::job_ctx_t job_ctx;
   logic job_start;
   logic job_stop;
+  logic job_halt;
 
   logic load_valid;
   logic load_ready;

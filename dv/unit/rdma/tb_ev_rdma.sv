@@ -44,6 +44,7 @@ module tb_ev_rdma;
       .job_ctx_i        (unit_if.job_ctx),
       .job_start_i      (unit_if.job_start),
       .job_stop_i       (unit_if.job_stop),
+      .job_halt_i       (unit_if.job_halt),
       .load_valid_i     (unit_if.load_valid),
       .load_ready_o     (unit_if.load_ready),
       .load_i           (unit_if.load),
