@@ -1898,7 +1898,7 @@ test has four rounds that stop with data writes still queued, send no status com
 and keep completion records running. It fails unless the checker's watch starts and a
 record is answered after the acknowledgement.
 
-Two unit tests drive stop inputs that the other unit tests hold low. The ev_wdma test
+Three unit tests drive stop inputs that the other unit tests hold low. The ev_wdma test
 ``halt`` stops nine jobs as ev_seq does while four data commands hold the slots and a
 fifth is offered. ``job_halt_i`` rises 1 to 300 cycles after the offer, stays high
 until the fifth command is taken and then gives way to the stop pulse. The fifth command
@@ -1906,8 +1906,23 @@ must not be taken before the halt's second cycle, no data AW may be presented la
 the cycle after the halt rises, every started burst must send all of its beats, and every
 B must be in before ``idle_o``. In the seven builds of ``wdma-unit`` the halt lasted 9
 to 408 cycles, at most about one write latency, and the last data AW came at most one
-cycle after it rose. The
-ev_seq test ``read_fail`` gives ten jobs a read error through ev_rdma's fail event, two
+cycle after it rose.
+
+The ev_rdma test ``halt`` runs eight jobs with a long load in flight, at near and far
+memory latency, with and without backpressure and with aligned and unaligned shards.
+The load is 256 rows of one or two bursts each (every row in a smaller build), behind
+another such load, a pointer list or the DELTA new data. ``job_halt_i`` rises 20 to 60
+cycles after the last load is sent and stays high for 1,200 to 2,000 cycles, with a
+load command and descriptor fetches sent during it, and then gives way to the stop
+pulse. At most two ARs of the job may be presented for the first time after the halt's
+first cycle, and with ``ARREADY`` always high none later than two cycles after it. No
+scratchpad write may be presented after that cycle unless it was already held, no
+cancelled load may give a ``load_done``, a descriptor fetch must be answered during the
+halt, and after the stop the unit and the memory must go idle with every R beat taken.
+A clean job on the same halves follows each round. In the three builds of ``rdma-unit``
+at most one AR of the job came after the halt rose, at most two cycles after it.
+
+The ev_seq test ``read_fail`` gives ten jobs a read error through ev_rdma's fail event, two
 of them on the pointer list, and the failing load's done comes 50 to 400 cycles after
 the event. ``job_halt_o`` must be high in the cycle after the event, and each job must
 end as READ_ERROR with the event's index, the status array that the outcome asks for

@@ -68,8 +68,9 @@ class ev_rdma_spad;
       ev_tb_log::error(name, "write changed or dropped before it was accepted");
     end
     if (vif.spad_wr_valid && !held && stop_armed && ctrl.cycle > stop_cycle) begin
-      ev_tb_log::error(name, $sformatf(
-                       "write to row %0d col %0d presented after the stop", beat.row, beat.col));
+      ev_tb_log::error(
+          name, $sformatf(
+          "write to row %0d col %0d presented after the halt or stop", beat.row, beat.col));
     end
     held = vif.spad_wr_valid && !vif.spad_wr_ready;
     held_value = beat;

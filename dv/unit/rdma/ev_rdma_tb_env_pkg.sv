@@ -14,5 +14,6 @@ package ev_rdma_tb_env_pkg;
   `include "ev_dma_job.svh"
   `include "ev_rdma_env.svh"
   `include "ev_rdma_read_fail.svh"
+  `include "ev_rdma_halt.svh"
   `include "ev_rdma_tests.svh"
 endpackage

@@ -559,6 +559,10 @@ class ev_rdma_tests;
         ev_rdma_read_fail read_fail = new(env);
         read_fail.run();
       end
+      "halt": begin
+        ev_rdma_halt halt = new(env);
+        halt.run();
+      end
       default: ev_tb_log::error(name, $sformatf("unknown test %s", test_name));
     endcase
   endtask

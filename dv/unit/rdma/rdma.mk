@@ -7,7 +7,7 @@ RDMA_TB_SRC = dv/unit/rdma/ev_dma_tb_pkg.sv dv/tb/ev_tb_ctrl_if.sv dv/tb/ev_axi_
 RDMA_DEPS = rtl/rdma/ev_rdma.f $(RDMA_RTL) $(RDMA_TB_SRC) $(wildcard dv/unit/rdma/*.svh) \
 	dv/tb/ev_axi_mem.svh dv/tb/ev_tb_log.svh rtl/pkg/ev_typedef.svh
 RDMA_BUILDS = m16 m8 layout
-RDMA_TESTS = aligned unaligned random far pages errors stop reset rate decode zero_fill read_fail
+RDMA_TESTS = aligned unaligned random far pages errors stop reset rate decode zero_fill read_fail halt
 RDMA_TIMEOUT = 120
 
 # Build flavour to testbench define
