@@ -208,13 +208,15 @@ Weaknesses found by review
        did not converge in 15 minutes of process time. An unbounded proof needs
        invariants over the command slots and every pipeline stage of the unit.
    * - Stop with busy command slots
-     - ev_seq holds ev_wdma's data commands cancelled from the first cycle of a stop
-       (``job_halt_i``), because an offered write command may wait there for one of four
-       busy command slots, and without the halt those slots would be written out in full
-       before the stop pulse. The ev_wdma unit test ``halt`` and the top-level test
-       ``abort_slots_full`` reach that state, and both fail when the halt is dropped
-       (mutant rows 97 and 100). At the top level only an ABORT is tried there. No
-       top-level test stops a job in that state on a read or write error response.
+     - ev_seq holds ev_wdma's data commands and ev_rdma's loads cancelled from the first
+       cycle of a stop (``job_halt_i``), because an offered write command may wait there
+       for one of four busy command slots. Without the halt those slots would be written
+       out in full, and a load in flight would go on reading, until the stop pulse. The
+       ev_wdma unit test ``halt`` and the top-level test ``abort_slots_full`` reach that
+       state, and both fail when ev_wdma's halt is dropped (mutant rows 97 and 100). The
+       ev_rdma unit test ``halt`` fails when ev_rdma's halt is dropped (row 101). At the
+       top level only an ABORT is tried there. No top-level test stops a job in that
+       state on a read or write error response.
    * - Write-out of a tile before a failed check
      - When a RECOVER or REPAIR tile fails its check while the write-out of the tile
        before it is still running, the stop cancels the rest of that write-out, so the
