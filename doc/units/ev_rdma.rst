@@ -153,10 +153,10 @@ the slot registers alone (see Paths through the cut below), so ev_seq can still 
 ``load_done`` in the first cycle of its stop state. Commands accepted after the stop
 run normally.
 
-The scratchpad write queue may still hold, or take in the cycle of the stop, writes
-of the cancelled commands. A write whose slot is cancelled or failed is dropped at
-the head of the queue unless it is already offered to ev_spad, and an offered write
-stays until ev_spad takes it.
+The scratchpad write queue may still hold, or take in the first cycle of the halt or
+stop, writes of the cancelled commands. A write whose slot is cancelled or failed is
+dropped at the head of the queue unless it is already offered to ev_spad, and an
+offered write stays until ev_spad takes it.
 
 A read response of SLVERR or DECERR on any beat of a load fails the job. Every
 command in the slots at that time, earlier commands still in progress included, and
@@ -307,7 +307,7 @@ ev_rdma part to one of its outputs, without a flop. The RTL keeps to this as fol
        scratchpad's ready, a stop, or the data side's own valid.
    * - ``load_done_valid_o``
      - Retirement of the head slot and its cancelled flag, both registers. It does
-       not look at ``job_stop_i``.
+       not look at ``job_stop_i`` or ``job_halt_i``.
    * - ``ptr_req_ready_o``
      - High whenever the table port is free for a lookup, whether or not one is
        requested.
