@@ -707,6 +707,29 @@ Checks of the testbench, where the mutant rows are listed).
        fails if none waits that long. The job must end ABORTED with DATA_WRITTEN set and
        no burst later than 16 cycles after the ABORT write's B, and a clean ENCODE must
        follow.
+   * - ``abort_slots_loading``
+     - The state of ``abort_slots_full`` with a load in flight. ENCODE (256, 128) of 8 KiB
+       shards has eight tiles of 512 columns, each one data chunk of 128 rows of 1 KiB,
+       which ev_rdma reads in about 160 bursts against its 64 read IDs. Tile 0 and tiles
+       5 to 7 hold random data, tiles 1 to 4 zeros. Reads are answered after 1,000 to
+       1,200 cycles and the memory holds every B. Tile 0's write-out then stops at 32
+       bursts, the WriteZeroRows commands of tiles 1 to 3 take the other command slots,
+       and tile 4's command is offered while tile 5's chunk loads. The ABORT is written
+       once that command has been offered for 256 cycles. In the cycle of its B the
+       command must still be offered, writes must be out, and tile 5's load must have
+       asked for some but not all of its lines, or the test fails. The B responses stay
+       held 4,000 cycles more. The job must end ABORTED with DATA_WRITTEN set and error
+       index 0xFFFF and no burst later than 16 cycles after the ABORT write's B, and a
+       clean ENCODE must follow.
+   * - ``error_slots_loading``
+     - The same state, stopped by an error response instead of the ABORT. In the first
+       job a read burst of tile 5 that has not answered yet gets SLVERR. In the second
+       every parity write of tile 0 gets SLVERR and the memory lets one B through. The
+       state is checked as in ``abort_slots_loading``, in the cycle of the error
+       response, and the B responses stay held 4,000 cycles after it. The jobs must end
+       READ_ERROR and WRITE_ERROR with DATA_WRITTEN set, the index of the shard of the
+       first error response and a status array that marks that shard alone, with no
+       burst later than 16 cycles after the response. A clean ENCODE follows each.
 
 Power, quiesce and throughput tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

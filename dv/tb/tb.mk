@@ -64,7 +64,7 @@ TB_TESTS += recover_stop_last_chunk repair_stop_solve_end verify_stop_solve_end 
 TB_TESTS += tail_rewind ring_accounting tail_withdraw
 TB_TESTS += abort_fetch_error_record global_error_rules large_rings
 TB_TESTS += long_rows
-TB_TESTS += write_error_stop abort_slots_full
+TB_TESTS += write_error_stop abort_slots_full abort_slots_loading error_slots_loading
 TB_TESTS += write_error_repair write_error_verify write_error_two_shards write_error_status_off \
 	write_error_next_jobs write_error_record write_error_abort
 TB_TEST_RUNS = $(addprefix tb-test-,$(TB_TESTS))
