@@ -119,7 +119,28 @@ Features not built
 Failing tests
 -------------
 
-No test is in the known-failures list.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``abort_slots_loading``, ``error_slots_loading``
+     - A stop that meets a write command waiting for one of ev_wdma's four busy command
+       slots does not stop a chunk load in flight. ev_seq holds the write side with its
+       halt level from the first cycle of the stop, but ev_rdma learns of the stop only
+       from the stop pulse, and the pulse waits until the offered command has a slot,
+       that is until the cancelled commands ahead of it have collected their outstanding
+       B responses. The load goes on issuing reads meanwhile, against the 16 cycles that
+       the host interface allows after the ABORT write's B or an error response (Errors,
+       and Abort step 3). In ``abort_slots_loading`` an ENCODE (256, 128) is aborted
+       while tile 5's chunk, about 160 read bursts, has asked for 864 of its 2,048 lines,
+       and the memory holds every B for 4,000 cycles after the ABORT write's B. All 94
+       reads that started after that B were late, the last 2,700 cycles after it (2,725
+       and 2,737 with seeds 2 and 3). ``error_slots_loading`` fails the same way in its
+       second job, stopped by an error B on a tile 0 parity write: 94 late reads, the
+       last 2,753 cycles after the error response. Its first job, stopped by a read error
+       on the same load, passes, because ev_rdma stops a failed load by itself.
 
 Missed or reduced figures
 -------------------------
