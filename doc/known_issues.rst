@@ -119,28 +119,7 @@ Features not built
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``abort_slots_loading``, ``error_slots_loading``
-     - A stop that meets a write command waiting for one of ev_wdma's four busy command
-       slots does not stop a chunk load in flight. ev_seq holds the write side with its
-       halt level from the first cycle of the stop, but ev_rdma learns of the stop only
-       from the stop pulse, and the pulse waits until the offered command has a slot,
-       that is until the cancelled commands ahead of it have collected their outstanding
-       B responses. The load goes on issuing reads meanwhile, against the 16 cycles that
-       the host interface allows after the ABORT write's B or an error response (Errors,
-       and Abort step 3). In ``abort_slots_loading`` an ENCODE (256, 128) is aborted
-       while tile 5's chunk, about 160 read bursts, has asked for 864 of its 2,048 lines,
-       and the memory holds every B for 4,000 cycles after the ABORT write's B. All 94
-       reads that started after that B were late, the last 2,700 cycles after it (2,725
-       and 2,737 with seeds 2 and 3). ``error_slots_loading`` fails the same way in its
-       second job, stopped by an error B on a tile 0 parity write: 94 late reads, the
-       last 2,753 cycles after the error response. Its first job, stopped by a read error
-       on the same load, passes, because ev_rdma stops a failed load by itself.
+No test is in the known-failures list.
 
 Missed or reduced figures
 -------------------------
@@ -235,9 +214,12 @@ Weaknesses found by review
        out in full, and a load in flight would go on reading, until the stop pulse. The
        ev_wdma unit test ``halt`` and the top-level test ``abort_slots_full`` reach that
        state, and both fail when ev_wdma's halt is dropped (mutant rows 97 and 100). The
-       ev_rdma unit test ``halt`` fails when ev_rdma's halt is dropped (row 101). At the
-       top level only an ABORT is tried there. No top-level test stops a job in that
-       state on a read or write error response.
+       ev_rdma unit test ``halt`` fails when ev_rdma's halt is dropped (row 101).
+       ``abort_slots_loading`` and ``error_slots_loading`` stop a job there with a chunk
+       load in flight, by an ABORT and by read and write error responses, and failed on
+       the tree before ev_rdma took the halt (94 reads up to 2,753 cycles after the stop).
+       The state is reached only with B responses held back for thousands of cycles, and
+       each of these tests reaches it once per job.
    * - Write-out of a tile before a failed check
      - When a RECOVER or REPAIR tile fails its check while the write-out of the tile
        before it is still running, the stop cancels the rest of that write-out, so the
