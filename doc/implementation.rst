@@ -1471,10 +1471,12 @@ and with -3 ps of BC removal, failed as well.
 The parts below ran under the SDC of ``173786f``, in which ``rst_ni`` of every part
 but the top one is a cut input and the recovery and removal checks at every
 asynchronous reset pin are on (see Constraints). Their netlists come from
-``173786f``, ``650848d`` or ``9ed9c49``, whose RTL of these units is that of the current
-tree, and their figures from the timing script of the current tree. Two parts ran at a
-time with ``SYN_THREADS=3``, beside simulation builds that kept the load at 5 to 10 on
-eight cores. ``make pnr-report`` gives:
+``173786f``, ``650848d``, ``9ed9c49`` or ``08b7157``, and their figures from the timing
+script of the current tree. The partition of the current tree (``make
+pnr-part-netlist-PART``) gives the netlist that each of them was routed from, line for
+line, except that the lines of ``kes``, ``kes_lambda`` and ``loc_forney`` come out in
+another order. Two parts ran at a time with ``SYN_THREADS=3``, beside simulation builds
+that kept the load at 5 to 12 on eight cores. ``make pnr-report`` gives:
 
 .. list-table::
    :header-rows: 1
@@ -1623,31 +1625,90 @@ eight cores. ``make pnr-report`` gives:
      - 0
      - 0
      - PASS
+   * - ``xform``
+     - 24,924
+     - 0
+     - 33.9 %
+     - +47
+     - +41
+     - +95
+     - +20
+     - +939
+     - +34
+     - 0
+     - 0
+     - PASS
+   * - ``wdma_issue``
+     - 24,723
+     - 0
+     - 42.2 %
+     - +391
+     - +15
+     - +821
+     - +8
+     - +824
+     - +22
+     - 0
+     - 0
+     - PASS
+   * - ``loc_scale_table``
+     - 13,103
+     - 0
+     - 40.9 %
+     - +268
+     - +59
+     - +801
+     - +24
+     - +1,149
+     - +26
+     - 0
+     - 0
+     - PASS
+   * - ``rdma_ret``
+     - 20,007
+     - 0
+     - 32.7 %
+     - +243
+     - +41
+     - +778
+     - +14
+     - +687
+     - +25
+     - 0
+     - 0
+     - PASS
+   * - ``seq``
+     - 37,531
+     - 16
+     - 33.3 %
+     - +167
+     - +39
+     - +740
+     - +5
+     - +622
+     - +28
+     - 0
+     - 0
+     - PASS
 
 Slack is in ps. Every part has its hold, recovery and removal repaired by the flow
 after clock tree synthesis, with the same 20 ps margin. In ``xform_transpose``, for
 example, the resizer put three hold buffers on the reset input, and its worst removal
 path at the fast corner has +33 ps. The reset budget at a cut is the data budget, 55 % of the
-cycle outside the part, and every part meets recovery with more than 700 ps to spare.
+cycle outside the part, and every part meets recovery with more than 600 ps to spare.
 
-Each part took 13 to 48 minutes from synthesis to the routed timing (``wdma_addr``,
-beside a ``make ci``, about 80), and its detailed router peaked between 2.8 GB
-(``twid``) and 11.3 GB (``kes``). ``kes`` has +44 ps of WC
-setup, against +293 ps in its layout under the earlier SDC. We have not looked at its
-worst path.
+Each part took 13 to 71 minutes from synthesis to the routed timing (``xform`` the
+longest, ``wdma_addr`` about 80 beside a ``make ci``). Its detailed router peaked between
+2.8 GB (``twid``) and 11.5 GB (``kes``), except in ``xform`` (14.7 GB) and ``seq``. The
+``seq`` run was resumed at detailed routing from a run stopped there, so its stages before
+routing ran on ``9ed9c49``, whose netlist of the part is the same. Its router took 65
+minutes and 15.3 GB, and went from 11,085 violations after the first iteration to none
+after the seventh.
 
-These parts were routed before under the earlier SDC, with ``rst_ni`` a false path in
-every part, and have not been laid out again: ``seq`` (37,408 cells with 16 macros in a
-grid, +164 ps WC setup, +10 ps BC hold, on ``789cf7b``, with its cut ports timed
-against a reference flop), and, with the cut ports timed against ``clk_i`` at the
-part's pin, ``xform`` (25,233 cells, +61 ps, +19 ps), ``wdma_issue`` (27,668, +207 ps,
-+32 ps), ``loc_scale_table`` (13,150, +440 ps, +51 ps) and ``rdma_ret`` (21,403,
-+401 ps, +38 ps). Their reset was not timed, and ev_seq has changed since (the halt of
-ev_wdma and the read and write fail events), so these figures are not of the current
-tree under the current SDC. ``seq`` was started again on ``9ed9c49`` under the current
-SDC. Clock tree synthesis put in 1,790 hold buffers, global routing left +126 ps of
-setup, and the run was stopped in the first iteration of detailed routing (6,308
-violations at 80 % of it) for want of machine time.
+The worst WC setup paths of ``kes`` (+44 ps) and ``xform`` (+47 ps) both carry
+``rst_ni`` through the part to a nested part (``u_lambda.rst_ni`` and ``u_transpose.rst_ni``), through two buffers in
+the 5 % of the cycle that a pass-through wire has in its parent. The worst BC hold path
+of ``seq`` (+5 ps) ends at an address pin of a parity-buffer macro.
 
 Not routed: ``wdma`` and ``rdma``, whose detailed routers grew past the machine's
 24 GB in their first iteration on ``789cf7b`` and were killed by the kernel (23.9 GB
@@ -1900,9 +1961,9 @@ next CI log therefore shows where the time went.
 What has not been run
 ---------------------
 
-* Of the 22 layout parts, 10 have been routed under the current SDC, with the reset
-  timed at the cuts (see Routed parts). Five more were routed under the earlier SDC and
-  not again, seven have not been routed, and ``make pnr`` has not been run as a whole.
+* Of the 22 layout parts, 15 have been routed under the current SDC, with the reset
+  timed at the cuts (see Routed parts). Seven have not been routed, and ``make pnr``
+  has not been run as a whole.
 * The parts are not assembled into one layout, and the budgets between them are the
   SDC's port budgets, not figures from a placed neighbour.
 * ``spad``, ``loc_store``, ``loc_forney_table`` and the top part have no size after

@@ -15,13 +15,10 @@ Features not built
    * - Item
      - Reason and effect
    * - Layout (``make pnr``)
-     - 10 of the 22 parts are routed under the current SDC, which times ``rst_ni``
+     - 15 of the 22 parts are routed under the current SDC, which times ``rst_ni``
        of every part but the top one as a cut input with the recovery and removal checks
-       of its reset pins on, and pass every check: ``twid``, ``fix``, ``loc_forney``, ``loc_deriv``, ``loc_forney_table``, ``rdma_align``, ``xform_transpose``, ``kes_lambda``, ``kes``, ``wdma_addr`` (see the implementation
-       notes, Routed parts). 5 parts were routed under the earlier SDC, in which
-       the reset of every part was a false path, and have not been laid out again for
-       want of machine time: ``seq``, ``xform``, ``wdma_issue``, ``loc_scale_table``, ``rdma_ret``. Their reset timing is therefore unchecked, and the
-       RTL of ``seq`` has changed since its layout. Not routed: ``wdma`` and ``rdma``,
+       of its reset pins on, and pass every check: ``twid``, ``fix``, ``loc_forney``, ``loc_deriv``, ``loc_forney_table``, ``rdma_align``, ``xform_transpose``, ``kes_lambda``, ``kes``, ``wdma_addr``, ``xform``, ``wdma_issue``, ``loc_scale_table``, ``rdma_ret``, ``seq`` (see the
+       implementation notes, Routed parts). Not routed: ``wdma`` and ``rdma``,
        whose detailed routers grew past the machine's 24 GB in their first iteration
        (23.9 GB and 24.3 GB, on ``789cf7b``), ``rdma`` also with -180 ps of setup after
        global routing on the read data that passes through it to ``rdma_ret``; ``spad``
@@ -39,9 +36,9 @@ Features not built
        them in eight parts. Those of ``csr``, ``kes``, ``rdma``, ``rdma_ret``,
        ``rdma_align``, ``wdma``, ``wdma_issue`` and ``seq`` now have a flop at the
        cut, and each of these parts has positive worst setup slack after synthesis
-       (see the implementation notes, Part sizes). Of these, ``wdma_issue`` is routed
-       and passes with the hold budget; the others have not been placed or routed
-       since. In ``spad``, whose DMA valids reached
+       (see the implementation notes, Part sizes). Of these, ``kes``, ``rdma_ret``,
+       ``rdma_align``, ``wdma_issue`` and ``seq`` are routed and pass under the current
+       SDC, and ``csr``, ``rdma`` and ``wdma`` have not been placed or routed since. In ``spad``, whose DMA valids reached
        both readys through the beat sequencer, the readys now come from the beat
        registers alone when a beat takes more than one step (four in the layout build),
        and the part has +445 ps after synthesis (``make synth-part-spad`` on
