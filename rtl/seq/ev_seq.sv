@@ -46,6 +46,9 @@ module ev_seq #(
     output logic     job_start_o,
     output logic     job_stop_o,
     output logic     job_halt_o,
+    // The stop toward ev_wdma, which a failed check leaves out
+    output logic     write_stop_o,
+    output logic     write_halt_o,
 
     // ev_rdma
     output logic       load_valid_o,
@@ -245,6 +248,8 @@ module ev_seq #(
       .job_start_o(job_start_o),
       .job_stop_o(job_stop_o),
       .job_halt_o(job_halt_o),
+      .write_stop_o(write_stop_o),
+      .write_halt_o(write_halt_o),
       .pointers_valid_o(pointers_valid),
       .pointers_ready_i(load_ready_i),
       .pointers_o(pointers),

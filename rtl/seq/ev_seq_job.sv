@@ -4,8 +4,10 @@
 // or a stripe that fails its check stops the job: new commands are held back, the offered
 // ones are let through, and one stop pulse cancels what the DMA units still hold. ev_wdma
 // also gets the stop as a level from its first cycle, because an offered write command may
-// wait for a command slot, and the write-out must not go on meanwhile. The job ends after
-// the drain and, when the outcome asks for it, the status array.
+// wait for a command slot, and the write-out must not go on meanwhile. A failed check is
+// no such stop for ev_wdma: the tiles before it passed, so their write commands are let
+// through and finish, unless an abort or a read error comes while the job drains. The job
+// ends after the drain and, when the outcome asks for it, the status array.
 
 module ev_seq_job #(
     parameter type job_end_t = ev_pkg::job_end_t,
@@ -40,10 +42,12 @@ module ev_seq_job #(
     input  logic                              report_bad_i,
     input  logic [            IndexWidth-1:0] bad_count_i,
 
-    // Job broadcast
+    // Job broadcast: the stop and halt toward ev_rdma, and toward ev_wdma
     output logic job_start_o,
     output logic job_stop_o,
     output logic job_halt_o,
+    output logic write_stop_o,
+    output logic write_halt_o,
 
     // Pointer list and the done streams
     output logic                       pointers_valid_o,
@@ -117,6 +121,7 @@ module ev_seq_job #(
   logic [IndexWidth-1:0] bad_count_q;
   logic [7:0] solves_q;
   logic unlocated_q;
+  logic write_cut_q;
 
   // First error or abort of the running job
   logic load_error;
@@ -173,6 +178,14 @@ module ev_seq_job #(
       (status_q == ev_pkg::CplOk || status_q == ev_pkg::CplReadError ||
        status_q == ev_pkg::CplWriteError || status_q == ev_pkg::CplFailed ||
        status_q == ev_pkg::CplMismatch);
+
+  // A failed check stops the loads and the later tiles, while the write commands of the
+  // tiles that passed run to their end. An abort or a read error in that drain stops them
+  // as it would in a running job, and a shard-write error stops them inside ev_wdma. The
+  // status stays FAILED.
+  logic check_failed;
+
+  assign check_failed = (status_q == ev_pkg::CplFailed);
 
   // More than T shards marked erased, counted once the pointer table is written
   localparam int unsigned CountWait = 3;
@@ -232,6 +245,7 @@ module ev_seq_job #(
       bad_count_q <= '0;
       solves_q <= '0;
       unlocated_q <= 1'b0;
+      write_cut_q <= 1'b0;
     end else begin
       state_q <= state_d;
       ready_q <= (state_d == StIdle);
@@ -252,6 +266,8 @@ module ev_seq_job #(
       if (state_q == StCount && state_d == StDrain) status_q <= ev_pkg::CplInvalid;
       if (state_q == StRun && state_d == StDrain && mismatch_i) status_q <= ev_pkg::CplMismatch;
       count_wait_q <= (state_q == StCount) ? count_wait_q + 2'd1 : '0;
+      write_cut_q <= (state_q == StStop || state_q == StDrain) && check_failed &&
+          (write_cut_q || abort || load_error);
 
       // Pointer list command
       if (state_d == StPointers && state_q == StStart) pointers_valid_q <= 1'b1;
@@ -306,6 +322,8 @@ module ev_seq_job #(
   assign job_start_o = start_q;
   assign job_stop_o = stop_q;
   assign job_halt_o = (state_q == StStop);
+  assign write_stop_o = stop_q && !check_failed;
+  assign write_halt_o = (job_halt_o && !check_failed) || write_cut_q;
   assign pointers_valid_o = pointers_valid_q;
   assign run_o = (state_q == StRun);
   assign record_valid_o = fail && !failed_q && fail_shard;
@@ -347,13 +365,23 @@ module ev_seq_job #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_start_o |=> !settled_q || !job_start_o)
   else $error("ev_seq_job: job start longer than one cycle");
-  // Once the job has failed, the runners offer a command only in STOP, where the halt
-  // cancels it in ev_wdma, and never raise one after the stop
+  // Once the job has failed, the runners offer a command only in STOP, and never raise one
+  // after the stop. The halt cancels it in ev_rdma and ev_wdma, except the write-out of a
+  // passed tile after a failed check.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       failed_q && engine_offering_i |-> job_halt_o)
   else $error("ev_seq_job: command offered after a stop without the halt");
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_stop_o |-> !engine_offering_i)
   else $error("ev_seq_job: stop while a command is offered");
+  // ev_wdma gets the stop of every outcome but FAILED, and in a FAILED drain the first
+  // abort or read error reaches it in the next cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !check_failed |-> write_halt_o == job_halt_o && write_stop_o == job_stop_o)
+  else $error("ev_seq_job: ev_wdma stop differs from the job stop outside FAILED");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_failed && (state_q inside {StStop, StDrain}) && (abort || load_error) |=>
+      !settled_q || write_halt_o || state_q inside {StStatus, StEnd})
+  else $error("ev_seq_job: abort or read error in a FAILED drain did not halt ev_wdma");
 
   // A write error in a running job stops it, and unless a read error came in the same
   // cycle it is the job's error, with the shard's mark in the status array

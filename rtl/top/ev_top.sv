@@ -145,6 +145,8 @@ module ev_top #(
   logic job_start;
   logic job_stop;
   logic job_halt;
+  logic write_stop;
+  logic write_halt;
 
   // ev_seq and ev_rdma
   logic load_valid;
@@ -271,6 +273,8 @@ module ev_top #(
       .job_start_o(job_start),
       .job_stop_o(job_stop),
       .job_halt_o(job_halt),
+      .write_stop_o(write_stop),
+      .write_halt_o(write_halt),
       .load_valid_o(load_valid),
       .load_ready_i(load_ready),
       .load_o(load),
@@ -463,8 +467,8 @@ module ev_top #(
       .ptr_rsp_i(ptr_rsp),
       .job_ctx_i(job_ctx),
       .job_start_i(job_start),
-      .job_stop_i(job_stop),
-      .job_halt_i(job_halt),
+      .job_stop_i(write_stop),
+      .job_halt_i(write_halt),
       .data_written_o(wdma_data_written),
       .idle_o(wdma_idle)
   );
@@ -683,7 +687,7 @@ module ev_top #(
         ptr_req_valid || mark_valid || m_axi_rsp_i.r_valid || job_start || job_stop;
     unit_active[ev_pkg::GateWdma] = !wdma_idle || write_valid || beat_valid || status_valid ||
         cpl_req_valid || spad_rd_rsp_valid || ptr_rsp_valid || m_axi_rsp_i.b_valid ||
-        job_start || job_stop;
+        job_start || write_stop || write_halt;
     // ev_spad pops its read-data FIFO on ev_wdma's ready, so it must run while the FIFO
     // holds data, however long ev_wdma stalls
     unit_active[ev_pkg::GateSpad] = spad_req_valid || spad_wr_valid || spad_rd_req_valid ||
@@ -807,7 +811,8 @@ module ev_top #(
 
   wdma_gated_in_a : assert property (@(posedge clk_i) disable iff (!rst_n)
       write_valid || beat_valid || status_valid || cpl_req_valid || spad_rd_rsp_valid ||
-      ptr_rsp_valid || m_axi_rsp_i.b_valid || job_start || job_stop |-> gate_en[ev_pkg::GateWdma])
+      ptr_rsp_valid || m_axi_rsp_i.b_valid || job_start || write_stop || write_halt |->
+      gate_en[ev_pkg::GateWdma])
   else $error("ev_top: a valid reaches ev_wdma with its clock gated");
   wdma_gated_out_a : assert property (@(posedge clk_i) disable iff (!rst_n)
       (cpl_rsp_valid && cpl_rsp_ready) || write_done_valid || write_fail_valid ||

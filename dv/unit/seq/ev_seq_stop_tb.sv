@@ -36,6 +36,8 @@ module ev_seq_stop_tb;
   logic job_start;
   logic job_stop;
   logic job_halt;
+  logic write_stop;
+  logic write_halt;
   logic load_valid;
   logic load_done_valid;
   load_cmd_t load_cmd;
@@ -113,6 +115,8 @@ module ev_seq_stop_tb;
       .job_start_o(job_start),
       .job_stop_o(job_stop),
       .job_halt_o(job_halt),
+      .write_stop_o(write_stop),
+      .write_halt_o(write_halt),
       .load_valid_o(load_valid),
       .load_ready_i(load_ready),
       .load_o(load_cmd),
