@@ -735,7 +735,8 @@ rebuilds it and has no check left, so it completes OK.
 RECOVER checks every column it rebuilds in the same way. A column whose kept shards
 are not consistent with any codeword (a shard is corrupt but not marked) fails the
 check, and RECOVER then completes as FAILED without writing that tile or any later
-one. Tiles written before it hold rebuilt columns that passed.
+one. Tiles written before it hold rebuilt columns that passed. When the write-out of
+the tile before it is still running, it runs to its end before the job completes.
 
 The shards of a stripe are processed in tiles of columns, in column order. A RECOVER,
 REPAIR or VERIFY tile is min(``half_symbols`` / N, 32,768) columns wide, where
@@ -957,8 +958,9 @@ Errors
    * - Write error on a shard
      - As for a read error, with WRITE_ERROR.
    * - REPAIR beyond its bound
-     - FAILED completion. No tile that failed its check is written. Tiles written
-       earlier are codewords, and DATA_WRITTEN says whether there were any.
+     - FAILED completion. No tile that failed its check is written. Every earlier tile
+       is written in full and is a codeword, and DATA_WRITTEN says whether there were
+       any.
    * - Descriptor fetch error
      - The entry keeps the error and is dispatched in queue order like a job. It
        takes its own completion slot and completes as FETCH_ERROR with the tag 0.
@@ -1030,11 +1032,21 @@ tiles" are the tiles of columns that were written before the stop.
      - READ_ERROR with the shard's list index. The bad-shard count and the status
        array's LOCATED shards are the suspects found before the error.
    * - RECOVER tile that fails its check
-     - FAILED. Earlier tiles stay written. Status array: UNRECOVERED for every
-       shard in B.
+     - FAILED. Earlier tiles are written in full, the write-out of the tile before it
+       included, even when that write-out is still running when the check fails. Loads
+       stop as after an error, and nothing of the failing tile or a later one is
+       written. Status array: UNRECOVERED for every shard in B.
    * - REPAIR beyond its bound
      - FAILED with the solves used and the bad-shard count including the shards
-       located so far. Status array: UNRECOVERED for every shard in B.
+       located so far. Earlier tiles are written in full, as for RECOVER. Status array:
+       UNRECOVERED for every shard in B.
+   * - ABORT or shard-write error while a FAILED job finishes an earlier tile
+     - No new write burst starts more than 16 cycles after the B response of the ABORT
+       write or the error response, and bursts already started finish. That earlier
+       tile can then be left written in part. The record stays FAILED, with its status
+       array, and an abort is acknowledged after it. A read error response that comes
+       after the failed check changes nothing, because the stop has cancelled the job's
+       loads by then.
 
 After a global halt, software can inspect the rings, fix the cause,
 and clear ``STATUS.HALTED`` to resume. A queue halted by a fetch error resumes at the
@@ -1235,9 +1247,10 @@ These are the outcomes where two requests meet on one register, slot or resource
        acknowledgement.
    * - Abort of a job that is stopping or has stopped on an error
      - Between the error response and the end of the job's drain the order is free,
-       so the record carries the error status or ABORTED. Once the job has collected
-       its outstanding responses the error status is kept. The abort is acknowledged
-       after that record.
+       so the record carries the error status or ABORTED. A job that failed its check
+       keeps FAILED, and its write-out stops as for an abort of a running job. Once
+       the job has collected its outstanding responses the error status is kept. The
+       abort is acknowledged after that record.
    * - Abort of a queue whose buffer entry holds a fetch error not yet dispatched
      - The entry is dropped and no record is written. The descriptor stays at the
        head, so the fetch is tried again on re-enable.

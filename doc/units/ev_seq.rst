@@ -603,7 +603,17 @@ and no command is offered in the pulse or after it.
 
 A decode tile that fails for good (RECOVER's check, or a REPAIR solve that fails,
 finds nothing new or exceeds the limit) records FAILED with the error index 0xFFFF
-and stops the job the same way. The status array then follows, as for an error.
+and stops the job the same way toward ev_rdma and the runners. ev_wdma is not stopped,
+because the tiles before the failing one passed, and the runner offers a write command
+only for a tile that passed. ev_wdma takes its stop and halt from ``write_stop_o`` and
+``write_halt_o``, which equal ``job_stop_o`` and ``job_halt_o`` for every outcome but
+FAILED and stay low for FAILED, so the write-out of the tile before the failing one
+runs to its end, and ``DRAIN`` waits for it. An abort, or a read fail event, in
+``STOP`` or ``DRAIN`` of a FAILED job raises ``write_halt_o`` in the next cycle (the
+register ``write_cut_q``) and keeps it up to the end of ``DRAIN``, which cancels
+ev_wdma's commands as the halt of any other stop does. A shard-write error in that
+drain stops ev_wdma from inside, as it always does. The status stays FAILED, and the
+status array then follows, as for an error.
 
 Abort and error cases at the ports, with the records and status arrays they give, are
 listed in the host interface chapter (Errors, Outcomes of the data jobs).
@@ -783,6 +793,11 @@ Every struct type is a type parameter, filled by ev_top from
    * - ``job_halt_o``
      - out
      - High in every cycle of ``STOP``, the cycle before ``job_stop_o`` included.
+   * - ``write_stop_o``, ``write_halt_o``
+     - out
+     - Stop pulse and halt of ev_wdma. Equal to ``job_stop_o`` and ``job_halt_o``
+       except in a FAILED job, where only an abort or a read fail event in its drain
+       raises the halt.
    * - ``load_valid_o``, ``load_ready_i``, ``load_o``
      - out
      - Load commands to ev_rdma (``load_cmd_t``).
@@ -908,6 +923,9 @@ Each module ends with its concurrent assertions:
   offered and no successful solve done is given;
 * once the job has failed, a command is offered only in ``STOP``, while
   ``job_halt_o`` is high;
+* ``write_stop_o`` and ``write_halt_o`` equal ``job_stop_o`` and ``job_halt_o`` unless
+  the status is FAILED, and in a FAILED drain an abort or a read fail event raises
+  ``write_halt_o`` in the next cycle;
 * the two sources of each command port are never active together, and nothing is
   offered while ev_seq is idle;
 * ``job_end_valid_o`` only with no pass in flight, the drain left only with both

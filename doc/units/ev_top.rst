@@ -102,8 +102,8 @@ empty. Without that, an ev_wdma stalled by W backpressure for more than 64 cycle
 ev_spad's clock stop, the pop was lost and the same beat came out twice. Likewise a
 level that a unit registers without a valid beside it (a bitmap or a configuration)
 must either be used combinationally or change only while the unit is active. ev_seq's
-pulses ``job_start_o`` and ``job_stop_o`` count as activity of both DMA units for
-that reason.
+pulse ``job_start_o`` counts as activity of both DMA units for that reason, as do
+``job_stop_o`` for ev_rdma and ``write_stop_o`` and ``write_halt_o`` for ev_wdma.
 
 An AXI4 transaction is outstanding for ev_pwr whenever ev_rdma or ev_wdma is not
 idle. The AXI4-Lite AWVALID and ARVALID inputs reach ev_pwr directly, with no

@@ -139,6 +139,9 @@ cycle. An assertion checks that the record ID and the context agree on every B.
 Stop and errors
 ---------------
 
+ev_seq stops ev_wdma on an abort and on a read or write error, not on a failed check,
+because the write commands that ev_wdma holds then belong to tiles that passed. They
+run to their end unless an abort or an error comes during that drain.
 ``job_stop_i`` cancels every WriteRows and WriteZeroRows command accepted up to and
 including that cycle. ``job_halt_i`` is high from the first cycle of ev_seq's stop to the
 cycle before the stop pulse, and cancels the same commands in every cycle that it is
@@ -449,10 +452,11 @@ Ports
      - Lookup result, one cycle after the request handshake.
    * - ``job_ctx_i``, ``job_start_i``, ``job_stop_i``
      - in
-     - Job context, start pulse, stop pulse from ev_seq.
+     - Job context, start pulse, stop pulse from ev_seq (``write_stop_o``).
    * - ``job_halt_i``
      - in
-     - High while ev_seq is stopping the job, up to its stop pulse.
+     - High while ev_seq is stopping the job, up to its stop pulse
+       (``write_halt_o``).
    * - ``data_written_o``
      - out
      - A shard write burst of the job has been issued.
