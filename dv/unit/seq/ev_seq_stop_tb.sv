@@ -1,4 +1,5 @@
-// ev_seq stop around the end of a solve, with behavioural neighbours
+// ev_seq stops among behavioural neighbours: the stop around the end of a solve, and the
+// write-out drain of a RECOVER that fails its check
 `timescale 1ns / 1ps
 
 `include "ev_typedef.svh"
@@ -19,6 +20,18 @@ module ev_seq_stop_tb;
   localparam int PassLatency = 8;
   localparam int LocLatency = 8;
   localparam int JobWatchdog = 20000;
+  localparam int CancelLeave = 3;
+  localparam int StatusLatency = 4;
+  localparam int NoCycle = -1;
+
+  // RECOVER (16, 12) of 1,400-byte shards: three tiles of 256, 256 and 188 columns.
+  // Position 0, list index 12, is marked erased.
+  localparam int RecoverN = 16;
+  localparam int RecoverBytes = 1400;
+  localparam int TileCols = Cfg.half_symbols / RecoverN;
+  localparam int ErasedIndex = 12;
+  localparam int ReadFailIndex = 5;
+  localparam int WriteFailIndex = ErasedIndex;
 
   localparam logic [3:0] StStop = 4'd6;
 
@@ -30,6 +43,7 @@ module ev_seq_stop_tb;
   logic job_ready;
   logic job_end_valid;
   logic job_abort = 1'b0;
+  logic abort_inject;
   ev_pkg::job_t job_in;
   ev_pkg::job_end_t job_end;
   ev_pkg::job_ctx_t job_ctx;
@@ -43,6 +57,13 @@ module ev_seq_stop_tb;
   load_cmd_t load_cmd;
   load_done_t load_done;
   logic write_valid;
+  logic write_ready;
+  logic write_done_valid;
+  write_done_t write_done;
+  logic write_fail_valid;
+  logic read_fail_valid;
+  logic wdma_idle;
+  logic wdma_data_written;
   logic status_valid;
   write_cmd_t write_cmd;
   status_beat_t status_beat;
@@ -83,6 +104,8 @@ module ev_seq_stop_tb;
   fix_cfg_t fix_cfg;
   logic fix_clear;
   fix_result_t fix_result;
+  logic [(1 << Cfg.lg_n_max)-1:0] bad_rows = '0;
+  logic [ev_pkg::ShardIndexWidth-1:0] bad_count = '0;
 
   ev_seq #(
       .Cfg(Cfg),
@@ -110,7 +133,7 @@ module ev_seq_stop_tb;
       .job_end_valid_o(job_end_valid),
       .job_end_ready_i(1'b1),
       .job_end_o(job_end),
-      .job_abort_i(job_abort),
+      .job_abort_i(job_abort || abort_inject),
       .job_ctx_o(job_ctx),
       .job_start_o(job_start),
       .job_stop_o(job_stop),
@@ -124,19 +147,19 @@ module ev_seq_stop_tb;
       .load_done_i(load_done),
       .rdma_idle_i(rdma_idle),
       .write_valid_o(write_valid),
-      .write_ready_i(1'b1),
+      .write_ready_i(write_ready),
       .write_o(write_cmd),
-      .write_done_valid_i(1'b0),
-      .write_done_i('0),
-      .write_fail_valid_i(1'b0),
-      .read_fail_valid_i(1'b0),
-      .read_fail_index_i('0),
-      .write_fail_index_i('0),
+      .write_done_valid_i(write_done_valid),
+      .write_done_i(write_done),
+      .write_fail_valid_i(write_fail_valid),
+      .read_fail_valid_i(read_fail_valid),
+      .read_fail_index_i(ev_pkg::ShardIndexWidth'(ReadFailIndex)),
+      .write_fail_index_i(ev_pkg::ShardIndexWidth'(WriteFailIndex)),
       .status_valid_o(status_valid),
       .status_ready_i(1'b1),
       .status_o(status_beat),
-      .wdma_idle_i(1'b1),
-      .wdma_data_written_i(1'b0),
+      .wdma_idle_i(wdma_idle),
+      .wdma_data_written_i(wdma_data_written),
       .pass_valid_o(pass_valid),
       .pass_ready_i(pass_ready),
       .pass_o(pass_cmd),
@@ -184,19 +207,31 @@ module ev_seq_stop_tb;
       .fix_clear_o(fix_clear),
       .fix_result_i(fix_result),
       .fix_busy_i(1'b0),
-      .bad_rows_i('0),
-      .bad_count_i('0),
+      .bad_rows_i(bad_rows),
+      .bad_count_i(bad_count),
       .located_rows_i('0)
   );
 
   int cycle = 0;
   always @(posedge clk_i) cycle <= cycle + 1;
 
-  // ev_fix: every check fails from column 0
-  assign fix_result = '{fail: 1'b1, first_col: '0};
+  // ev_fix: every check fails from column 0 in the stop sweeps. In the RECOVER tests the
+  // checks fail from check fail_check of the job on, counted by the clear before each one.
+  bit fix_always_fail = 1'b1;
+  int fail_check = -1;
+  int checks;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) checks <= 0;
+    else if (fix_clear) checks <= checks + 1;
+  end
+  assign fix_result = '{
+          fail: fix_always_fail || (fail_check >= 0 && checks > fail_check),
+          first_col: '0
+      };
 
   // ev_rdma: every load held LoadHold cycles before its handshake, and done a fixed time
-  // after it, in order. The stop pulse cancels what is still queued.
+  // after it, in order. The halt and the stop pulse cancel what is still queued, a load
+  // taken in that cycle included, but a done given in the first cycle of the halt counts.
   logic load_ready;
   logic rdma_idle;
   int load_wait;
@@ -218,7 +253,7 @@ module ev_seq_stop_tb;
         load_tags.push_back(load_cmd.tag);
         load_due.push_back(cycle + LoadLatency);
       end
-      if (job_stop) begin
+      if (job_halt || job_stop) begin
         load_due.delete();
         load_tags.delete();
       end else if (load_due.size() != 0 && load_due[0] <= cycle) begin
@@ -315,6 +350,285 @@ module ev_seq_stop_tb;
     end
   end
 
+  // ev_wdma: a write command is taken whenever write_hold is low. A data command gives its
+  // done write_latency cycles after it is taken, the status array StatusLatency cycles
+  // after its last beat, in order, and idle follows the last done by one cycle. The halt
+  // and the stop toward ev_wdma cancel every data command held, one taken in that cycle
+  // included, and so does a shard-write error from its event to the next job start. A
+  // cancelled command leaves without a done CancelLeave cycles later.
+  typedef struct {
+    write_cmd_t cmd;
+    int taken;
+    bit in_halt;
+    int due;
+    bit cancelled;
+    int done;
+  } write_entry_t;
+
+  int write_latency = 8;
+  int hold_after_halt = -1;
+  int hold_write = 0;
+  int data_taken;
+  logic write_hold;
+  write_entry_t writes[$];
+  int write_head;
+  bit write_failed;
+  int status_beats;
+  logic [7:0] status_bytes[RecoverN];
+  int halt_cycles;
+
+  assign write_ready = rst_ni && !write_hold;
+
+  // With hold_after_halt at H, ready stays low from the data write hold_write on to the
+  // H-th cycle after the halt rose, so a write command offered before the stop is taken in
+  // STOP
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halt_cycles <= 0;
+      data_taken  <= 0;
+      write_hold  <= 1'b0;
+    end else begin
+      bit taken;
+      taken = write_valid && write_ready && write_cmd.kind != ev_pkg::WriteStatus;
+      if (job_halt) halt_cycles <= halt_cycles + 1;
+      if (taken) data_taken <= data_taken + 1;
+      write_hold <= hold_after_halt >= 0 && data_taken + int'(taken) >= hold_write &&
+          halt_cycles + int'(job_halt) < hold_after_halt;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writes.delete();
+      write_head   = 0;
+      write_failed = 0;
+      status_beats = 0;
+      foreach (status_bytes[i]) status_bytes[i] = 8'hEE;
+      write_done_valid <= 1'b0;
+      write_done <= '0;
+      wdma_idle <= 1'b1;
+      wdma_data_written <= 1'b0;
+    end else begin
+      bit done_now;
+      done_now = 0;
+      write_done_valid <= 1'b0;
+      if (job_start) begin
+        write_failed = 0;
+        wdma_data_written <= 1'b0;
+      end
+      if (write_fail_valid) write_failed = 1;
+
+      if (write_valid && write_ready) begin
+        write_entry_t entry;
+        entry.cmd = write_cmd;
+        entry.taken = cycle;
+        entry.in_halt = job_halt;
+        entry.due = (write_cmd.kind == ev_pkg::WriteStatus) ? NoCycle : cycle + write_latency;
+        entry.cancelled = 0;
+        entry.done = NoCycle;
+        writes.push_back(entry);
+      end
+
+      // Cancel
+      if (write_halt || write_stop || write_failed) begin
+        for (int i = write_head; i < writes.size(); i++) begin
+          if (writes[i].cmd.kind != ev_pkg::WriteStatus && !writes[i].cancelled) begin
+            writes[i].cancelled = 1;
+            writes[i].due = cycle + CancelLeave;
+          end
+        end
+      end
+      if (write_valid && write_ready && write_cmd.kind != ev_pkg::WriteStatus &&
+          !writes[writes.size()-1].cancelled) begin
+        wdma_data_written <= 1'b1;
+      end
+
+      // Status beats, byte j of beat i for list index 64 i + j
+      if (status_valid) begin
+        for (int j = 0; j < 64; j++) begin
+          if (status_beats * 64 + j < RecoverN)
+            status_bytes[status_beats*64+j] = status_beat.bytes[8*j+:8];
+        end
+        status_beats++;
+        if (status_beat.last) begin
+          for (int i = write_head; i < writes.size(); i++) begin
+            if (writes[i].cmd.kind == ev_pkg::WriteStatus && writes[i].due == NoCycle) begin
+              writes[i].due = cycle + StatusLatency;
+              break;
+            end
+          end
+        end
+      end
+
+      // Done or leave of the oldest command
+      if (write_head < writes.size() && writes[write_head].due != NoCycle &&
+          writes[write_head].due <= cycle) begin
+        if (!writes[write_head].cancelled) begin
+          write_done_valid <= 1'b1;
+          write_done <= '{tag: writes[write_head].cmd.tag, error: 1'b0, error_index: '0};
+          writes[write_head].done = cycle + 1;
+          done_now = 1;
+        end
+        write_head++;
+      end
+      wdma_idle <= (write_head == writes.size()) && !done_now;
+    end
+  end
+
+  // Injected events, each first seen in cycle inject_at. A write fail event waits for a
+  // data command in ev_wdma, and a read fail event with read_fail_needs_load for a load in
+  // ev_rdma, since those units report an error only on a response.
+  typedef enum int {
+    InjNone,
+    InjAbort,
+    InjReadFail,
+    InjWriteFail
+  } inject_e;
+
+  inject_e inject_kind = InjNone;
+  int inject_at = NoCycle;
+  int injected_at;
+  bit read_fail_needs_load = 1'b0;
+
+  function automatic bit data_write_held();
+    for (int i = write_head; i < writes.size(); i++) begin
+      if (writes[i].cmd.kind != ev_pkg::WriteStatus && !writes[i].cancelled) return 1;
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_inject <= 1'b0;
+      read_fail_valid <= 1'b0;
+      write_fail_valid <= 1'b0;
+      injected_at = NoCycle;
+    end else begin
+      bit due;
+      due = inject_at != NoCycle && cycle + 1 >= inject_at && injected_at == NoCycle;
+      read_fail_valid  <= 1'b0;
+      write_fail_valid <= 1'b0;
+      case (inject_kind)
+        InjAbort:
+        if (due) begin
+          abort_inject <= 1'b1;
+          injected_at = cycle + 1;
+        end
+        InjReadFail:
+        if (due && (!read_fail_needs_load || load_due.size() != 0)) begin
+          read_fail_valid <= 1'b1;
+          injected_at = cycle + 1;
+        end
+        InjWriteFail:
+        if (due && data_write_held()) begin
+          write_fail_valid <= 1'b1;
+          injected_at = cycle + 1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Trace of the job from its dispatch, sampled at every edge
+  typedef struct {
+    int halt_first;
+    int halt_last;
+    int halt_rises;
+    int stops;
+    int stop_at;
+    bit stop_after_halt;
+    int write_halt_first;
+    int write_halt_last;
+    int write_halt_rises;
+    int write_stops;
+    int mismatches;
+    int mismatch_first;
+    int new_offers;
+    int new_offer_first;
+    int status_offer_at;
+    int pointers_done_at;
+    int end_at;
+    ev_pkg::job_end_t record;
+  } trace_t;
+
+  trace_t trace;
+  bit tracing = 1'b0;
+  bit prev_halt;
+  bit prev_write_halt;
+  bit prev_load_valid;
+  bit prev_load_taken;
+  bit prev_write_valid;
+  bit prev_write_taken;
+
+  function automatic void trace_clear();
+    trace = '{
+        halt_first: NoCycle,
+        halt_last: NoCycle,
+        stop_at: NoCycle,
+        write_halt_first: NoCycle,
+        write_halt_last: NoCycle,
+        mismatch_first: NoCycle,
+        new_offer_first: NoCycle,
+        status_offer_at: NoCycle,
+        pointers_done_at: NoCycle,
+        end_at: NoCycle,
+        record: '0,
+        default: 0
+    };
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni && tracing) begin
+      bit load_new;
+      bit write_new;
+      load_new = load_valid && (!prev_load_valid || prev_load_taken);
+      write_new = write_valid && write_cmd.kind != ev_pkg::WriteStatus &&
+          (!prev_write_valid || prev_write_taken);
+      if (job_halt && !prev_halt) begin
+        trace.halt_rises++;
+        if (trace.halt_first == NoCycle) trace.halt_first = cycle;
+      end
+      if (job_halt) trace.halt_last = cycle;
+      if (job_stop) begin
+        trace.stops++;
+        trace.stop_at = cycle;
+        trace.stop_after_halt = prev_halt && !job_halt;
+      end
+      if (write_halt && !prev_write_halt) begin
+        trace.write_halt_rises++;
+        if (trace.write_halt_first == NoCycle) trace.write_halt_first = cycle;
+      end
+      if (write_halt) trace.write_halt_last = cycle;
+      if (write_stop) trace.write_stops++;
+      if (write_halt != job_halt || write_stop != job_stop) begin
+        if (trace.mismatches == 0) trace.mismatch_first = cycle;
+        trace.mismatches++;
+      end
+      // A command that the runner committed to in the last cycle before STOP shows in its
+      // first cycle
+      if (trace.halt_first != NoCycle && cycle > trace.halt_first && trace.end_at == NoCycle &&
+          (load_new || write_new)) begin
+        if (trace.new_offers == 0) trace.new_offer_first = cycle;
+        trace.new_offers++;
+      end
+      if (write_valid && write_cmd.kind == ev_pkg::WriteStatus &&
+          trace.status_offer_at == NoCycle) begin
+        trace.status_offer_at = cycle;
+      end
+      if (load_done_valid && trace.pointers_done_at == NoCycle) trace.pointers_done_at = cycle;
+      if (job_end_valid && trace.end_at == NoCycle) begin
+        trace.end_at = cycle;
+        trace.record = job_end;
+      end
+    end
+    prev_halt = job_halt;
+    prev_write_halt = write_halt;
+    prev_load_valid = load_valid;
+    prev_load_taken = load_valid && load_ready;
+    prev_write_valid = write_valid;
+    prev_write_taken = write_valid && write_ready;
+  end
+
   // Stop pulse with a command offered (load, write, ev_loc, ev_kes, status), and the
   // cycle a stop rises with a successful done
   int overlaps;
@@ -325,7 +639,7 @@ module ev_seq_stop_tb;
     if (rst_ni && job_stop && (load_valid || write_valid || loc_cmd_valid || kes_cmd_valid ||
                                status_valid)) begin
       overlaps++;
-      $display("ev_seq_stop_tb: cycle %0d: ERROR: job_stop_o with a command offered (%b%b%b%b%b)",
+      $display("ev_seq_stop_tb: ERROR: cycle %0d: job_stop_o with a command offered (%b%b%b%b%b)",
                cycle, load_valid, write_valid, loc_cmd_valid, kes_cmd_valid, status_valid);
     end
     if (rst_ni && kes_done_valid && !kes_done.fail && dut.u_job.state_q == StStop &&
@@ -351,6 +665,8 @@ module ev_seq_stop_tb;
     repeat (3) @(posedge clk_i);
     #1 rst_ni = 1'b1;
     repeat (2) @(posedge clk_i);
+    trace_clear();
+    tracing = 1'b1;
 
     // (16, 12), 64-byte shards
     job_in = '0;
@@ -369,7 +685,7 @@ module ev_seq_stop_tb;
       start = cycle;
       while (kes_handshake_cycle < 0 && cycle - start < JobWatchdog) @(posedge clk_i);
       if (kes_handshake_cycle < 0) begin
-        $display("ev_seq_stop_tb: %s: ERROR: no KES command", opcode.name());
+        $display("ev_seq_stop_tb: ERROR: %s: no KES command", opcode.name());
         errors++;
         return;
       end
@@ -381,14 +697,20 @@ module ev_seq_stop_tb;
     start = cycle;
     while (!job_end_valid && cycle - start < JobWatchdog) @(posedge clk_i);
     if (!job_end_valid) begin
-      $display("ev_seq_stop_tb: %s at %0d: ERROR: no job end within %0d cycles", opcode.name(),
+      $display("ev_seq_stop_tb: ERROR: %s at %0d: no job end within %0d cycles", opcode.name(),
                abort_at, JobWatchdog);
       errors++;
       return;
     end
     if (job_end.status != ev_pkg::CplAborted) begin
-      $display("ev_seq_stop_tb: %s at %0d: ERROR: job ended with status %0d, not ABORTED",
+      $display("ev_seq_stop_tb: ERROR: %s at %0d: job ended with status %0d, not ABORTED",
                opcode.name(), abort_at, job_end.status);
+      errors++;
+    end
+    if (trace.mismatches != 0) begin
+      $display(
+          "ev_seq_stop_tb: ERROR: %s at %0d: ev_wdma stop differs from the job stop in %0d cycles from cycle %0d",
+          opcode.name(), abort_at, trace.mismatches, trace.mismatch_first);
       errors++;
     end
     if (kes_handshake_cycle >= 0) kes_at = kes_handshake_cycle - dispatch;
@@ -419,18 +741,436 @@ module ev_seq_stop_tb;
     $display("ev_seq_stop_tb: %s: %0d runs, first KES command %0d cycles after dispatch",
              opcode.name(), last, kes_at);
     if (window_hits == hits_before) begin
-      $display("ev_seq_stop_tb: %s: ERROR: no run stopped in the cycle of a successful done",
+      $display("ev_seq_stop_tb: ERROR: %s: no run stopped in the cycle of a successful done",
                opcode.name());
       errors++;
     end
   endtask
 
+  // RECOVER tests. Each run starts from reset with the same models, so a run without an
+  // injection gives the cycles that a later run aims at.
+  int test_errors;
+  int dispatch_at;
+
+  function automatic void fail_run(string label, string what);
+    test_errors++;
+    if (test_errors <= 40) $display("ev_seq_stop_tb: ERROR: %s: %s", label, what);
+  endfunction
+
+  // One RECOVER with STATUS_EN, and the injection first seen offset cycles after the dispatch
+  task automatic run_recover(input string label, input inject_e kind, input int offset);
+    int start;
+    rst_ni = 1'b0;
+    job_abort = 1'b0;
+    inject_kind = InjNone;
+    inject_at = NoCycle;
+    fix_always_fail = 1'b0;
+    bad_rows = '0;
+    bad_rows[0] = 1'b1;
+    bad_count = 1;
+    repeat (3) @(posedge clk_i);
+    #1 rst_ni = 1'b1;
+    repeat (2) @(posedge clk_i);
+    trace_clear();
+    tracing = 1'b1;
+
+    job_in = '0;
+    job_in.desc.opcode = 8'(ev_pkg::OpRecover);
+    job_in.desc.lg_t = 8'd2;
+    job_in.desc.n = 16'(RecoverN);
+    job_in.desc.flags = 8'(1 << ev_pkg::DescFlagStatusEn);
+    job_in.desc.shard_bytes = 32'(RecoverBytes);
+    job_in.desc.ptr_list_addr = 64'h1000;
+    job_in.desc.status_addr = 64'h2000;
+    #1 job_valid = 1'b1;
+    do @(posedge clk_i); while (!job_ready);
+    dispatch_at = cycle;
+    #1 job_valid = 1'b0;
+    inject_at = (kind == InjNone) ? NoCycle : dispatch_at + offset;
+    inject_kind = kind;
+
+    start = cycle;
+    while (trace.end_at == NoCycle && cycle - start < JobWatchdog) @(posedge clk_i);
+    repeat (4) @(posedge clk_i);
+    tracing = 1'b0;
+    inject_kind = InjNone;
+    if (trace.end_at == NoCycle) begin
+      fail_run(label, $sformatf("no job end within %0d cycles", JobWatchdog));
+    end
+  endtask
+
+  function automatic bit is_data(write_entry_t entry);
+    return entry.cmd.kind != ev_pkg::WriteStatus;
+  endfunction
+
+  // Cycle in which a command left ev_wdma: its done, or the cycle after its leave
+  function automatic int left_at(write_entry_t entry);
+    return entry.cancelled ? entry.due + 1 : entry.done;
+  endfunction
+
+  // A data write taken before the halt, or in it, still in ev_wdma after the halt rose
+  function automatic bit write_out_at_halt();
+    foreach (writes[i]) begin
+      if (is_data(
+              writes[i]
+          ) && trace.halt_first != NoCycle && writes[i].taken <= trace.halt_last && left_at(
+              writes[i]
+          ) > trace.halt_first) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int last_data_left();
+    int last = NoCycle;
+    foreach (writes[i])
+    if (is_data(writes[i]) && left_at(writes[i]) > last) last = left_at(writes[i]);
+    return last;
+  endfunction
+
+  // Every run: one halt and its stop in the next cycle, nothing new offered after the first
+  // cycle of the halt, the write-outs of the tiles in order, ev_wdma empty at the end, and
+  // the record
+  function automatic void check_run(string label, ev_pkg::cpl_status_e status, logic [15:0] index);
+    ev_pkg::job_end_t record = trace.record;
+    int tile = 0;
+    if (trace.end_at == NoCycle) return;
+    if (record.status != status || record.error_index != index) begin
+      fail_run(label, $sformatf(
+               "status %0d index %0h, expected %0d index %0h",
+               record.status,
+               record.error_index,
+               status,
+               index
+               ));
+    end
+    if (record.bad_count != 1 || record.solves != 0 || record.unlocated) begin
+      fail_run(label, $sformatf(
+               "bad count %0d solves %0d unlocated %0d, expected 1, 0, 0",
+               record.bad_count,
+               record.solves,
+               record.unlocated
+               ));
+    end
+    if (status == ev_pkg::CplOk) begin
+      if (trace.halt_rises != 0 || trace.stops != 0) begin
+        fail_run(label, $sformatf(
+                 "%0d halts and %0d stops in a job that ended OK", trace.halt_rises, trace.stops));
+      end
+    end else if (trace.halt_rises != 1 || trace.stops != 1 || !trace.stop_after_halt) begin
+      fail_run(label, $sformatf(
+               "%0d halts and %0d stops, stop right after the halt %0d",
+               trace.halt_rises,
+               trace.stops,
+               trace.stop_after_halt
+               ));
+    end
+    if (trace.new_offers != 0) begin
+      fail_run(label, $sformatf(
+               "a load or data write first offered in cycle %0d, in the halt", trace.new_offer_first
+               ));
+    end
+    if (status != ev_pkg::CplFailed && trace.mismatches != 0) begin
+      fail_run(label, $sformatf(
+               "write_stop_o and write_halt_o differ from job_stop_o and job_halt_o in %0d cycles from cycle %0d",
+               trace.mismatches,
+               trace.mismatch_first
+               ));
+    end
+    foreach (writes[i]) begin
+      int width;
+      if (!is_data(writes[i])) continue;
+      width = (RecoverBytes / 2 - tile * TileCols < TileCols) ? RecoverBytes / 2 - tile * TileCols :
+          TileCols;
+      if (writes[i].cmd.col_base != tile * TileCols || writes[i].cmd.col_count != width ||
+          writes[i].cmd.pos_base != 0 || writes[i].cmd.row_count != RecoverN ||
+          !writes[i].cmd.only_bad) begin
+        fail_run(label, $sformatf(
+                 "write-out %0d of columns %0d+%0d, expected tile %0d",
+                 i,
+                 writes[i].cmd.col_base,
+                 writes[i].cmd.col_count,
+                 tile
+                 ));
+      end
+      tile++;
+      if (left_at(writes[i]) == NoCycle || left_at(writes[i]) >= trace.end_at) begin
+        fail_run(label, $sformatf("write-out %0d still in ev_wdma at the job end", i));
+      end
+    end
+    if (write_head != writes.size()) fail_run(label, "ev_wdma holds a command after the job end");
+    if (record.data_written != wdma_data_written) begin
+      fail_run(label, $sformatf(
+               "DATA_WRITTEN %0d, ev_wdma says %0d", record.data_written, wdma_data_written));
+    end
+  endfunction
+
+  // Status array after every data write: the error's mark, the erased shard ERASED after
+  // OK and UNRECOVERED otherwise, OK elsewhere. The shard of an error that came in the
+  // drain of a failed job may carry its mark or not.
+  function automatic void check_status(string label, bit expected, int index, logic [7:0] code,
+                                       int extra_index, logic [7:0] extra_code);
+    int status_writes = 0;
+    foreach (writes[i]) begin
+      if (is_data(writes[i])) continue;
+      status_writes++;
+      if (writes[i].taken <= last_data_left())
+        fail_run(label, "status array before the write-out ended");
+      if (writes[i].done == NoCycle || writes[i].done >= trace.end_at) begin
+        fail_run(label, "job end before the status array's done");
+      end
+    end
+    if (status_writes != (expected ? 1 : 0)) begin
+      fail_run(label, $sformatf("%0d status arrays, expected %0d", status_writes, expected));
+      return;
+    end
+    if (!expected) return;
+    for (int i = 0; i < RecoverN; i++) begin
+      logic [7:0] want = (i == ErasedIndex) ? ev_pkg::ShardUnrecovered : ev_pkg::ShardOk;
+      if (i == ErasedIndex && trace.record.status == ev_pkg::CplOk) want = ev_pkg::ShardErased;
+      if (i == index) want = code;
+      if (status_bytes[i] != want && !(i == extra_index && status_bytes[i] == extra_code)) begin
+        fail_run(label, $sformatf("status byte %0d is %0d, expected %0d", i, status_bytes[i], want
+                 ));
+      end
+    end
+  endfunction
+
+  // A RECOVER that fails the check of tile `tile`: the write-outs of the tiles before it
+  // run to their done, and only a cut (an abort or a read error in the drain, first seen in
+  // cycle cut_at) raises write_halt_o, in the next cycle and to the end of the drain. A
+  // shard-write error in the drain (wdma_failed) stops ev_wdma by itself.
+  function automatic void check_failed_drain(string label, int tile, int cut_at, bit wdma_failed,
+                                             int extra_index, logic [7:0] extra_code);
+    int data_writes = 0;
+    int drain_end;
+    check_run(label, ev_pkg::CplFailed, ev_pkg::NoShard);
+    check_status(label, 1, NoCycle, 8'h00, extra_index, extra_code);
+    foreach (writes[i]) if (is_data(writes[i])) data_writes++;
+    if (data_writes != tile) begin
+      fail_run(label, $sformatf("%0d write-outs before the failing tile %0d", data_writes, tile));
+    end
+    if (trace.write_stops != 0) fail_run(label, "write_stop_o pulsed in a FAILED job");
+    if (cut_at == NoCycle) begin
+      if (trace.write_halt_rises != 0) begin
+        fail_run(
+            label, $sformatf(
+            "write_halt_o high from cycle %0d with no abort or read error", trace.write_halt_first
+            ));
+      end
+      if (!wdma_failed) begin
+        foreach (writes[i]) begin
+          if (is_data(writes[i]) && (writes[i].cancelled || writes[i].done == NoCycle)) begin
+            fail_run(label, $sformatf("write-out %0d of a passed tile cancelled", i));
+          end
+        end
+        if (tile != 0 && !trace.record.data_written) fail_run(label, "DATA_WRITTEN clear");
+      end
+      return;
+    end
+    drain_end = (trace.status_offer_at != NoCycle ? trace.status_offer_at : trace.end_at) - 1;
+    if (trace.write_halt_rises != 1 || trace.write_halt_first != cut_at + 1) begin
+      fail_run(label, $sformatf(
+               "write_halt_o rose %0d times, first in cycle %0d, expected once in %0d",
+               trace.write_halt_rises,
+               trace.write_halt_first,
+               cut_at + 1
+               ));
+    end
+    if (trace.write_halt_last < drain_end || trace.write_halt_last >= trace.end_at) begin
+      fail_run(label, $sformatf(
+               "write_halt_o last high in cycle %0d, drain ends in %0d, job end in %0d",
+               trace.write_halt_last,
+               drain_end,
+               trace.end_at
+               ));
+    end
+  endfunction
+
+  function automatic int first_data_done();
+    foreach (writes[i]) if (is_data(writes[i]) && writes[i].done != NoCycle) return writes[i].done;
+    return NoCycle;
+  endfunction
+
+  // FAILED in tile 0, 1 or 2. The write-out done sweeps from before the failing check into
+  // the drain, and the write-out is then held until 1 to 12 cycles into STOP.
+  task automatic failed_drain();
+    int outstanding = 0;
+    int held = 0;
+    hold_after_halt = -1;
+    for (int tile = 0; tile < 3; tile++) begin
+      int taken;
+      int halt;
+      string label = $sformatf("failed_drain tile %0d reference", tile);
+      fail_check = tile;
+      write_latency = 1;
+      run_recover(label, InjNone, 0);
+      check_failed_drain(label, tile, NoCycle, 0, NoCycle, 8'h00);
+      if (tile == 0) continue;
+      taken = writes[tile-1].taken;
+      halt  = trace.halt_first;
+      for (
+          int latency = (halt - taken > 4) ? halt - taken - 4 : 1;
+          latency <= halt - taken + 400;
+          latency++
+      ) begin
+        label = $sformatf("failed_drain tile %0d latency %0d", tile, latency);
+        write_latency = latency;
+        run_recover(label, InjNone, 0);
+        check_failed_drain(label, tile, NoCycle, 0, NoCycle, 8'h00);
+        if (write_out_at_halt()) outstanding++;
+      end
+      for (int hold = 1; hold <= 12; hold++) begin
+        label = $sformatf("failed_drain tile %0d hold %0d", tile, hold);
+        write_latency = 40;
+        hold_after_halt = hold;
+        hold_write = tile - 1;
+        run_recover(label, InjNone, 0);
+        check_failed_drain(label, tile, NoCycle, 0, NoCycle, 8'h00);
+        if (writes.size() < tile || !writes[tile-1].in_halt ||
+            writes[tile-1].taken != trace.halt_first + hold) begin
+          fail_run(label, "the write-out was not taken in STOP when ready rose");
+        end else begin
+          held++;
+        end
+      end
+      hold_after_halt = -1;
+    end
+    if (outstanding == 0)
+      fail_run("failed_drain", "no run had a write-out outstanding at the halt");
+    $display(
+        "ev_seq_stop_tb: failed_drain: %0d runs with a write-out outstanding at the halt, %0d taken in STOP",
+        outstanding, held);
+  endtask
+
+  // Tile 1 fails with tile 0's write-out outstanding. An abort from the first cycle of STOP
+  // to the write-out's done, and a read error in STOP and in the stop cycle, each raise
+  // write_halt_o in the next cycle, also with the write-out held in STOP. A shard-write
+  // error in the drain leaves it low.
+  task automatic failed_cut();
+    int cuts = 0;
+    for (int hold = -1; hold <= 8; hold += 9) begin
+      int halt;
+      int done;
+      string label = $sformatf("failed_cut hold %0d reference", hold);
+      fail_check = 1;
+      write_latency = 400;
+      hold_after_halt = hold;
+      hold_write = 0;
+      run_recover(label, InjNone, 0);
+      check_failed_drain(label, 1, NoCycle, 0, NoCycle, 8'h00);
+      halt = trace.halt_first - dispatch_at;
+      done = first_data_done() - dispatch_at;
+      for (int at = halt; at <= done; at++) begin
+        label = $sformatf("failed_cut hold %0d abort at %0d", hold, at);
+        run_recover(label, InjAbort, at);
+        check_failed_drain(label, 1, injected_at, 0, NoCycle, 8'h00);
+        cuts++;
+      end
+      read_fail_needs_load = 1'b0;
+      for (int at = halt; at <= trace.stop_at - dispatch_at; at++) begin
+        label = $sformatf("failed_cut hold %0d read fail at %0d", hold, at);
+        run_recover(label, InjReadFail, at);
+        check_failed_drain(label, 1, injected_at, 0, ReadFailIndex, ev_pkg::ShardReadError);
+        cuts++;
+      end
+      for (int at = halt; at < done; at += 7) begin
+        label = $sformatf("failed_cut hold %0d write fail at %0d", hold, at);
+        run_recover(label, InjWriteFail, at);
+        if (injected_at == NoCycle) fail_run(label, "no write fail event");
+        check_failed_drain(label, 1, NoCycle, 1, WriteFailIndex, ev_pkg::ShardWriteError);
+      end
+    end
+    hold_after_halt = -1;
+    $display("ev_seq_stop_tb: failed_cut: %0d runs cut by an abort or a read error", cuts);
+  endtask
+
+  // No check fails. An abort, a read error while a load is in ev_rdma and a shard-write
+  // error while a write-out is in ev_wdma, swept over the job: write_stop_o and write_halt_o
+  // equal job_stop_o and job_halt_o in every cycle.
+  task automatic other_stops();
+    int job_cycles;
+    int last_done;
+    int pointers_done;
+    string label = "other_stops reference";
+    fail_check = -1;
+    write_latency = 300;
+    hold_after_halt = -1;
+    run_recover(label, InjNone, 0);
+    check_run(label, ev_pkg::CplOk, ev_pkg::NoShard);
+    check_status(label, 1, NoCycle, 8'h00, NoCycle, 8'h00);
+    job_cycles = trace.end_at - dispatch_at;
+    last_done = last_data_left() - dispatch_at;
+    pointers_done = trace.pointers_done_at - dispatch_at;
+    read_fail_needs_load = 1'b1;
+    for (inject_e kind = InjAbort; kind <= InjWriteFail; kind = inject_e'(kind + 1)) begin
+      int outstanding = 0;
+      for (int at = 1; at < job_cycles; at += 3) begin
+        ev_pkg::cpl_status_e status;
+        logic [15:0] index = ev_pkg::NoShard;
+        logic [7:0] code = 8'h00;
+        label = $sformatf("other_stops %s at %0d", kind.name(), at);
+        run_recover(label, kind, at);
+        case (kind)
+          InjAbort: status = ev_pkg::CplAborted;
+          InjReadFail: begin
+            status = ev_pkg::CplReadError;
+            index  = 16'(ReadFailIndex);
+            code   = ev_pkg::ShardReadError;
+          end
+          default: begin
+            status = ev_pkg::CplWriteError;
+            index  = 16'(WriteFailIndex);
+            code   = ev_pkg::ShardWriteError;
+          end
+        endcase
+        // A read error up to the pointer list's done is the pointer list's, and an abort
+        // after the last write-out's done meets a job that has finished its data
+        if (kind == InjReadFail && injected_at != NoCycle &&
+            injected_at - dispatch_at <= pointers_done) begin
+          index = 16'hFFFE;
+          code  = 8'h00;
+        end
+        if (injected_at == NoCycle || kind == InjAbort && at >= last_done &&
+            trace.record.status == ev_pkg::CplOk) begin
+          status = ev_pkg::CplOk;
+          index  = ev_pkg::NoShard;
+          code   = 8'h00;
+        end
+        check_run(label, status, index);
+        check_status(label, status != ev_pkg::CplAborted && index != 16'hFFFE, int'(index), code,
+                     NoCycle, 8'h00);
+        if (status != ev_pkg::CplOk && write_out_at_halt()) outstanding++;
+      end
+      if (outstanding == 0) fail_run(label, "no run stopped with a write-out outstanding");
+      $display("ev_seq_stop_tb: other_stops: %s: %0d runs stopped with a write-out outstanding",
+               kind.name(), outstanding);
+    end
+    read_fail_needs_load = 1'b0;
+  endtask
+
   initial begin
+    string name;
     int errors;
     int sweep_errors;
+    if (!$value$plusargs("test=%s", name)) name = "stop";
     errors = 0;
     overlaps = 0;
     window_hits = 0;
+    test_errors = 0;
+    if (name != "stop") begin
+      case (name)
+        "failed_drain": failed_drain();
+        "failed_cut": failed_cut();
+        "other_stops": other_stops();
+        default: fail_run(name, "unknown test");
+      endcase
+      errors = test_errors + overlaps;
+      if (errors != 0) $display("ev_seq_stop_tb: %s: FAIL (%0d errors)", name, errors);
+      else $display("ev_seq_stop_tb: %s: PASS", name);
+      $finish;
+    end
     sweep(ev_pkg::OpRepair, sweep_errors);
     errors += sweep_errors;
     sweep(ev_pkg::OpVerify, sweep_errors);

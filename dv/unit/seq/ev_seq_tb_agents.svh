@@ -61,13 +61,18 @@ class ev_seq_tb_csr;
   endfunction
 endclass
 
-// ev_rdma: load commands into the scratchpad model, dones in order
+// ev_rdma: load commands into the scratchpad model, dones in order. The halt and the stop
+// pulse cancel every load held, one taken in that cycle included, and a cancelled load
+// has no done. A done driven in the first cycle of the halt still counts.
 class ev_seq_tb_rdma;
   ev_seq_tb_env env;
 
+  // A cancelled load gives no done and leaves once its reads in flight would have
+  // returned, at its due cycle or sooner
   typedef struct {
     load_cmd_t cmd;
     longint unsigned due;
+    bit cancelled;
   } load_entry_t;
 
   load_entry_t pending[$];
@@ -188,24 +193,32 @@ class ev_seq_tb_rdma;
       error_index_sticky = fail_index_q;
     end
 
-    // A stop cancels every command accepted so far, including one in this cycle
     if (load_valid && load_ready) accept(load_cmd);
-    if (job_stop) begin
-      pending.delete();
-      fail_armed = 0;
-    end
+    if (job_halt || job_stop) cancel();
+    if (job_stop) fail_armed = 0;
     if (job_start) begin
       error_sticky = 0;
       failed = 0;
     end
 
     foreach (pending[i]) begin
-      if (pending[i].cmd.kind == ev_pkg::LoadRows && pending[i].cmd.half == array_half) begin
+      if (!pending[i].cancelled && pending[i].cmd.kind == ev_pkg::LoadRows &&
+          pending[i].cmd.half == array_half) begin
         env.fail($sformatf(
                  "load %0d targets half %0d while the array owns it",
                  pending[i].cmd.tag,
                  pending[i].cmd.half
                  ));
+      end
+    end
+  endfunction
+
+  function void cancel();
+    foreach (pending[i]) begin
+      if (!pending[i].cancelled) begin
+        longint unsigned leave = env.cycle + longint'($urandom_range(latency_max, 1));
+        pending[i].cancelled = 1;
+        if (leave < pending[i].due) pending[i].due = leave;
       end
     end
   endfunction
@@ -219,9 +232,10 @@ class ev_seq_tb_rdma;
         ((longint'(cmd.col_count) + longint'(EvBeatSyms) - 1) / longint'(EvBeatSyms));
     if (cmd.kind == ev_pkg::LoadPointers) beats = (longint'(cmd.row_count) + 7) / 8;
     begin_cycle = (busy_until > env.cycle) ? busy_until : env.cycle;
-    busy_until  = begin_cycle + beats;
-    entry.cmd   = cmd;
-    entry.due   = busy_until + longint'($urandom_range(latency_max, latency_min));
+    busy_until = begin_cycle + beats;
+    entry.cmd = cmd;
+    entry.due = busy_until + longint'($urandom_range(latency_max, latency_min));
+    entry.cancelled = 0;
     if (env.job.read_fail_event && !fail_armed && !failed && fail_index_of(cmd) >= 0) begin
       fail_armed = 1;
       fail_due = env.cycle + longint'($urandom_range(48, 2)) + longint'(env.job.read_fail_delay);
@@ -236,7 +250,10 @@ class ev_seq_tb_rdma;
     load_ready = ($urandom_range(99) < ready_percent);
     load_done_valid = 0;
     load_done = '0;
-    if (pending.size() != 0 && pending[0].due <= env.cycle) begin
+    while (pending.size() != 0 && pending[0].cancelled && pending[0].due <= env.cycle) begin
+      pending.pop_front();
+    end
+    if (pending.size() != 0 && !pending[0].cancelled && pending[0].due <= env.cycle) begin
       load_done_valid = 1;
       load_done = execute(pending[0].cmd);
     end
@@ -384,7 +401,8 @@ class ev_seq_tb_xform;
   endfunction
 endclass
 
-// ev_wdma: write commands, row beats and status beats into the output model
+// ev_wdma: write commands, row beats and status beats into the output model. It takes
+// the stop and halt toward ev_wdma (write_stop_o, write_halt_o), not the job's.
 class ev_seq_tb_wdma;
   ev_seq_tb_env env;
 
@@ -396,6 +414,7 @@ class ev_seq_tb_wdma;
     longint unsigned due;
     bit error;
     logic [15:0] error_index;
+    bit cancelled;
   } write_entry_t;
 
   write_entry_t pending[$];
@@ -433,11 +452,17 @@ class ev_seq_tb_wdma;
     failed = 0;
   endfunction
 
-  // Data commands go, the status array stays
+  // Data commands go without a done once their bursts would have had their B, the status
+  // array stays
   function void cancel_data();
-    write_entry_t kept[$];
-    foreach (pending[i]) if (pending[i].cmd.kind == ev_pkg::WriteStatus) kept.push_back(pending[i]);
-    pending = kept;
+    foreach (pending[i]) begin
+      if (pending[i].cmd.kind != ev_pkg::WriteStatus && !pending[i].cancelled) begin
+        longint unsigned leave = env.cycle + longint'($urandom_range(latency_max, 1));
+        pending[i].cancelled = 1;
+        if (!pending[i].complete || leave < pending[i].due) pending[i].due = leave;
+        pending[i].complete = 1;
+      end
+    end
     discard_beats = 1;
   endfunction
 
@@ -446,13 +471,15 @@ class ev_seq_tb_wdma;
     pending[index].due = env.cycle + longint'($urandom_range(latency_max, latency_min));
   endfunction
 
-  function void accept(write_cmd_t cmd);
+  // A data command taken while the write-out is stopped is cancelled as it is taken
+  function void accept(write_cmd_t cmd, bit stopped);
     write_entry_t entry;
     ev_seq_tb_job job = env.job;
     env.check_write(cmd);
     entry.cmd = cmd;
     entry.beats_seen = 0;
     entry.complete = 0;
+    entry.cancelled = 0;
     entry.error = 0;
     entry.error_index = '0;
     entry.beats_needed = 0;
@@ -473,13 +500,17 @@ class ev_seq_tb_wdma;
         end
       end
     end
-    if (job.write_fail_event && entry.error && !fail_armed && !failed) begin
+    if (job.write_fail_event && entry.error && !fail_armed && !failed && !stopped) begin
       fail_armed = 1;
       fail_due = env.cycle + longint'($urandom_range(latency_max + 8, latency_min + 2)) +
           longint'(job.write_fail_delay);
       fail_index_q = entry.error_index;
     end
     pending.push_back(entry);
+    if (stopped && cmd.kind != ev_pkg::WriteStatus) begin
+      cancel_data();
+      return;
+    end
     if (cmd.kind == ev_pkg::WriteZeroRows) begin
       for (int unsigned row = 0; row < cmd.row_count; row++) begin
         for (int unsigned col = 0; col < cmd.col_count; col++) begin
@@ -496,7 +527,8 @@ class ev_seq_tb_wdma;
     int target = -1;
     if (discard_beats) return;
     foreach (pending[i]) begin
-      if (target < 0 && pending[i].cmd.kind == ev_pkg::WriteRows && !pending[i].complete)
+      if (target < 0 && pending[i].cmd.kind == ev_pkg::WriteRows && !pending[i].complete &&
+          !pending[i].cancelled)
         target = i;
     end
     if (target < 0) begin
@@ -551,20 +583,17 @@ class ev_seq_tb_wdma;
       failed = 0;
       fail_armed = 0;
     end
-    if (write_valid && write_ready) accept(write_cmd);
-    if (status_valid && status_ready) take_status(status_beat);
-
-    // The event cancels the data commands, one accepted in its cycle as well
+    // The fail event, the halt and the stop cancel the data commands, one accepted in
+    // their cycle as well, and drop later row beats
     if (write_fail_valid) begin
       fail_armed = 0;
       failed = 1;
       fail_cycle = env.cycle;
       data_written = 1;
     end
-    if (failed) cancel_data();
-
-    // A stop cancels the data commands accepted so far and drops later row beats
-    if (job_stop) cancel_data();
+    if (write_valid && write_ready) accept(write_cmd, failed || write_halt || write_stop);
+    if (status_valid && status_ready) take_status(status_beat);
+    if (failed || write_halt || write_stop) cancel_data();
   endfunction
 
   function void drive();
@@ -574,9 +603,13 @@ class ev_seq_tb_wdma;
     write_done = '0;
     write_fail_valid = fail_armed && fail_due <= env.cycle;
     write_fail_index = write_fail_valid ? fail_index_q : '0;
+    while (pending.size() != 0 && pending[0].cancelled && pending[0].due <= env.cycle) begin
+      pending.pop_front();
+    end
     // A command whose error comes as the event never ends: it waits for the event
     if (!write_fail_valid && pending.size() != 0 && pending[0].complete &&
-        pending[0].due <= env.cycle && !(pending[0].error && env.job.write_fail_event &&
+        !pending[0].cancelled && pending[0].due <= env.cycle &&
+        !(pending[0].error && env.job.write_fail_event &&
                                          pending[0].cmd.kind != ev_pkg::WriteStatus)) begin
       write_done_valid = 1;
       write_done.tag = pending[0].cmd.tag;

@@ -454,6 +454,17 @@ class ev_seq_tb_env;
       stop_cycle = cycle;
       if (starts == 0) fail("job stop before the job start");
     end
+
+    // ENCODE never ends FAILED, so ev_wdma gets exactly the job's stop and halt
+    if (write_stop != job_stop || write_halt != job_halt) begin
+      fail($sformatf(
+           "write_stop_o %0d write_halt_o %0d against job_stop_o %0d job_halt_o %0d",
+           write_stop,
+           write_halt,
+           job_stop,
+           job_halt
+           ));
+    end
     if (job_end_valid && !idle_models()) fail("job end while commands or passes are outstanding");
     if (!in_job && (load_valid || write_valid || pass_valid || status_valid)) begin
       fail("command offered outside a job");

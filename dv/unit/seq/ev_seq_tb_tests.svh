@@ -45,7 +45,7 @@ class ev_seq_tb_tests;
     repeat (cycles) begin
       @(posedge clk_i);
       if (job_ready || job_end_valid || load_valid || write_valid || status_valid || pass_valid ||
-          job_start || job_stop) begin
+          job_start || job_stop || write_stop) begin
         env.fail("ev_seq offers or accepts a transfer in reset");
       end
       #1;

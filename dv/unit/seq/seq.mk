@@ -13,7 +13,11 @@ SEQ_TESTS_DEFAULT = directed zero random invalid errors write_fail read_fail abo
 SEQ_TESTS_LAYOUT = directed zero random invalid errors write_fail read_fail abort reset pbuf
 SEQ_RUNS_DEFAULT = $(addprefix test-seq-default-,$(SEQ_TESTS_DEFAULT))
 SEQ_RUNS_LAYOUT = $(addprefix test-seq-layout-,$(SEQ_TESTS_LAYOUT))
-SEQ_RUNS = $(SEQ_RUNS_DEFAULT) $(SEQ_RUNS_LAYOUT) test-seq-stop
+# Tests of the stop testbench beside its sweep (test-seq-stop): the write-out drain of a
+# RECOVER that fails its check, and the other stops with a write-out outstanding
+SEQ_TESTS_STOP = failed_drain failed_cut other_stops
+SEQ_RUNS_STOP = $(addprefix test-seq-stop-,$(SEQ_TESTS_STOP))
+SEQ_RUNS = $(SEQ_RUNS_DEFAULT) $(SEQ_RUNS_LAYOUT) test-seq-stop $(SEQ_RUNS_STOP)
 
 .PHONY: lint-seq test-seq $(SEQ_RUNS)
 LINT_TARGETS += lint-seq
@@ -74,3 +78,10 @@ test-seq-stop: $(SEQ_DIR)/stop/ev_seq_stop_tb
 	grep -E 'ERROR|PASS|FAIL|Assertion|%Error|job_stop_o' $$log | head -30; \
 	if [ $$status -ne 0 ] || grep -q '%Error' $$log || ! grep -q 'ev_seq_stop_tb: PASS' $$log; then \
 		echo "test-seq-stop: FAIL (exit $$status)"; exit 1; fi
+
+$(SEQ_RUNS_STOP): test-seq-stop-%: $(SEQ_DIR)/stop/ev_seq_stop_tb
+	@log=$(SEQ_DIR)/stop/$*.log; \
+	timeout $(SEQ_TIMEOUT) $< $(SIM_RUN_FLAGS) +test=$* > $$log 2>&1; status=$$?; \
+	grep -E 'ERROR|PASS|FAIL|Assertion|%Error|ev_seq_stop_tb: $*:' $$log | head -30; \
+	if [ $$status -ne 0 ] || grep -q '%Error' $$log || ! grep -q "ev_seq_stop_tb: $*: PASS" $$log; then \
+		echo "test-seq-stop-$*: FAIL (exit $$status)"; exit 1; fi
