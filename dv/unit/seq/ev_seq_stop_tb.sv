@@ -24,8 +24,8 @@ module ev_seq_stop_tb;
   localparam int StatusLatency = 4;
   localparam int NoCycle = -1;
 
-  // RECOVER (16, 12) of 1,400-byte shards: three tiles of 256, 256 and 188 columns.
-  // Position 0, list index 12, is marked erased.
+  // RECOVER or REPAIR (16, 12) of 1,400-byte shards: three tiles of 256, 256 and 188
+  // columns. Positions 0 up to erased - 1, list indices 12 on, are marked erased.
   localparam int RecoverN = 16;
   localparam int RecoverBytes = 1400;
   localparam int TileCols = Cfg.half_symbols / RecoverN;
@@ -747,18 +747,23 @@ module ev_seq_stop_tb;
     end
   endtask
 
-  // RECOVER tests. Each run starts from reset with the same models, so a run without an
-  // injection gives the cycles that a later run aims at.
+  // Decode tests. Each run starts from reset with the same models, so a run without an
+  // injection gives the cycles that a later run aims at. REPAIR runs with a solve limit of
+  // 0 and three shards erased, which raises the limit to floor((4 - 3) / 2) = 0, so its
+  // first failing check fails the stripe.
   int test_errors;
   int dispatch_at;
+  ev_pkg::opcode_e decode_op = ev_pkg::OpRecover;
+  int erased = 1;
 
   function automatic void fail_run(string label, string what);
     test_errors++;
     if (test_errors <= 40) $display("ev_seq_stop_tb: ERROR: %s: %s", label, what);
   endfunction
 
-  // One RECOVER with STATUS_EN, and the injection first seen offset cycles after the dispatch
-  task automatic run_recover(input string label, input inject_e kind, input int offset);
+  // One decode job with STATUS_EN, and the injection first seen offset cycles after the
+  // dispatch
+  task automatic run_decode(input string label, input inject_e kind, input int offset);
     int start;
     rst_ni = 1'b0;
     job_abort = 1'b0;
@@ -766,8 +771,8 @@ module ev_seq_stop_tb;
     inject_at = NoCycle;
     fix_always_fail = 1'b0;
     bad_rows = '0;
-    bad_rows[0] = 1'b1;
-    bad_count = 1;
+    for (int i = 0; i < erased; i++) bad_rows[i] = 1'b1;
+    bad_count = ev_pkg::ShardIndexWidth'(erased);
     repeat (3) @(posedge clk_i);
     #1 rst_ni = 1'b1;
     repeat (2) @(posedge clk_i);
@@ -775,7 +780,7 @@ module ev_seq_stop_tb;
     tracing = 1'b1;
 
     job_in = '0;
-    job_in.desc.opcode = 8'(ev_pkg::OpRecover);
+    job_in.desc.opcode = 8'(decode_op);
     job_in.desc.lg_t = 8'd2;
     job_in.desc.n = 16'(RecoverN);
     job_in.desc.flags = 8'(1 << ev_pkg::DescFlagStatusEn);
@@ -845,12 +850,13 @@ module ev_seq_stop_tb;
                index
                ));
     end
-    if (record.bad_count != 1 || record.solves != 0 || record.unlocated) begin
+    if (record.bad_count != erased || record.solves != 0 || record.unlocated) begin
       fail_run(label, $sformatf(
-               "bad count %0d solves %0d unlocated %0d, expected 1, 0, 0",
+               "bad count %0d solves %0d unlocated %0d, expected %0d, 0, 0",
                record.bad_count,
                record.solves,
-               record.unlocated
+               record.unlocated,
+               erased
                ));
     end
     if (status == ev_pkg::CplOk) begin
@@ -927,8 +933,9 @@ module ev_seq_stop_tb;
     end
     if (!expected) return;
     for (int i = 0; i < RecoverN; i++) begin
-      logic [7:0] want = (i == ErasedIndex) ? ev_pkg::ShardUnrecovered : ev_pkg::ShardOk;
-      if (i == ErasedIndex && trace.record.status == ev_pkg::CplOk) want = ev_pkg::ShardErased;
+      bit marked = i >= ErasedIndex && i < ErasedIndex + erased;
+      logic [7:0] want = marked ? ev_pkg::ShardUnrecovered : ev_pkg::ShardOk;
+      if (marked && trace.record.status == ev_pkg::CplOk) want = ev_pkg::ShardErased;
       if (i == index) want = code;
       if (status_bytes[i] != want && !(i == extra_index && status_bytes[i] == extra_code)) begin
         fail_run(label, $sformatf("status byte %0d is %0d, expected %0d", i, status_bytes[i], want
@@ -937,7 +944,7 @@ module ev_seq_stop_tb;
     end
   endfunction
 
-  // A RECOVER that fails the check of tile `tile`: the write-outs of the tiles before it
+  // A decode job that fails the check of tile `tile`: the write-outs of the tiles before it
   // run to their done, and only a cut (an abort or a read error in the drain, first seen in
   // cycle cut_at) raises write_halt_o, in the next cycle and to the end of the drain. A
   // shard-write error in the drain (wdma_failed) stops ev_wdma by itself.
@@ -993,50 +1000,61 @@ module ev_seq_stop_tb;
     return NoCycle;
   endfunction
 
-  // FAILED in tile 0, 1 or 2. The write-out done sweeps from before the failing check into
-  // the drain, and the write-out is then held until 1 to 12 cycles into STOP.
+  function automatic void set_job(int job);
+    decode_op = (job == 0) ? ev_pkg::OpRecover : ev_pkg::OpRepair;
+    erased = (job == 0) ? 1 : 3;
+  endfunction
+
+  // RECOVER and REPAIR fail in tile 0, 1 or 2. The write-out done sweeps from before the
+  // failing check into the drain, and the write-out is then held until 1 to 12 cycles into
+  // STOP.
   task automatic failed_drain();
     int outstanding = 0;
     int held = 0;
     hold_after_halt = -1;
-    for (int tile = 0; tile < 3; tile++) begin
-      int taken;
-      int halt;
-      string label = $sformatf("failed_drain tile %0d reference", tile);
-      fail_check = tile;
-      write_latency = 1;
-      run_recover(label, InjNone, 0);
-      check_failed_drain(label, tile, NoCycle, 0, NoCycle, 8'h00);
-      if (tile == 0) continue;
-      taken = writes[tile-1].taken;
-      halt  = trace.halt_first;
-      for (
-          int latency = (halt - taken > 4) ? halt - taken - 4 : 1;
-          latency <= halt - taken + 400;
-          latency++
-      ) begin
-        label = $sformatf("failed_drain tile %0d latency %0d", tile, latency);
-        write_latency = latency;
-        run_recover(label, InjNone, 0);
+    for (int job = 0; job < 2; job++) begin
+      set_job(job);
+      for (int tile = 0; tile < 3; tile++) begin
+        int taken;
+        int halt;
+        string label = $sformatf("failed_drain %s tile %0d reference", decode_op.name(), tile);
+        fail_check = tile;
+        write_latency = 1;
+        run_decode(label, InjNone, 0);
         check_failed_drain(label, tile, NoCycle, 0, NoCycle, 8'h00);
-        if (write_out_at_halt()) outstanding++;
-      end
-      for (int hold = 1; hold <= 12; hold++) begin
-        label = $sformatf("failed_drain tile %0d hold %0d", tile, hold);
-        write_latency = 40;
-        hold_after_halt = hold;
-        hold_write = tile - 1;
-        run_recover(label, InjNone, 0);
-        check_failed_drain(label, tile, NoCycle, 0, NoCycle, 8'h00);
-        if (writes.size() < tile || !writes[tile-1].in_halt ||
-            writes[tile-1].taken != trace.halt_first + hold) begin
-          fail_run(label, "the write-out was not taken in STOP when ready rose");
-        end else begin
-          held++;
+        if (tile == 0) continue;
+        taken = writes[tile-1].taken;
+        halt  = trace.halt_first;
+        for (
+            int latency = (halt - taken > 4) ? halt - taken - 4 : 1;
+            latency <= halt - taken + 400;
+            latency++
+        ) begin
+          label =
+              $sformatf("failed_drain %s tile %0d latency %0d", decode_op.name(), tile, latency);
+          write_latency = latency;
+          run_decode(label, InjNone, 0);
+          check_failed_drain(label, tile, NoCycle, 0, NoCycle, 8'h00);
+          if (write_out_at_halt()) outstanding++;
         end
+        for (int hold = 1; hold <= 12; hold++) begin
+          label = $sformatf("failed_drain %s tile %0d hold %0d", decode_op.name(), tile, hold);
+          write_latency = 40;
+          hold_after_halt = hold;
+          hold_write = tile - 1;
+          run_decode(label, InjNone, 0);
+          check_failed_drain(label, tile, NoCycle, 0, NoCycle, 8'h00);
+          if (writes.size() < tile || !writes[tile-1].in_halt ||
+              writes[tile-1].taken != trace.halt_first + hold) begin
+            fail_run(label, "the write-out was not taken in STOP when ready rose");
+          end else begin
+            held++;
+          end
+        end
+        hold_after_halt = -1;
       end
-      hold_after_halt = -1;
     end
+    set_job(0);
     if (outstanding == 0)
       fail_run("failed_drain", "no run had a write-out outstanding at the halt");
     $display(
@@ -1044,44 +1062,62 @@ module ev_seq_stop_tb;
         outstanding, held);
   endtask
 
-  // Tile 1 fails with tile 0's write-out outstanding. An abort from the first cycle of STOP
-  // to the write-out's done, and a read error in STOP and in the stop cycle, each raise
-  // write_halt_o in the next cycle, also with the write-out held in STOP. A shard-write
-  // error in the drain leaves it low.
+  // Tile 1 of a RECOVER or REPAIR fails with tile 0's write-out outstanding. An abort from
+  // the first cycle of STOP to the write-out's done, and a read error in STOP and in the stop
+  // cycle, each raise write_halt_o in the next cycle, also with the write-out held in STOP.
+  // A shard-write error in the drain leaves it low. An abort in the last cycles before the
+  // failing check may end the job ABORTED, with the job's stop, or FAILED and cut.
   task automatic failed_cut();
     int cuts = 0;
-    for (int hold = -1; hold <= 8; hold += 9) begin
-      int halt;
-      int done;
-      string label = $sformatf("failed_cut hold %0d reference", hold);
-      fail_check = 1;
-      write_latency = 400;
-      hold_after_halt = hold;
-      hold_write = 0;
-      run_recover(label, InjNone, 0);
-      check_failed_drain(label, 1, NoCycle, 0, NoCycle, 8'h00);
-      halt = trace.halt_first - dispatch_at;
-      done = first_data_done() - dispatch_at;
-      for (int at = halt; at <= done; at++) begin
-        label = $sformatf("failed_cut hold %0d abort at %0d", hold, at);
-        run_recover(label, InjAbort, at);
-        check_failed_drain(label, 1, injected_at, 0, NoCycle, 8'h00);
-        cuts++;
-      end
-      read_fail_needs_load = 1'b0;
-      for (int at = halt; at <= trace.stop_at - dispatch_at; at++) begin
-        label = $sformatf("failed_cut hold %0d read fail at %0d", hold, at);
-        run_recover(label, InjReadFail, at);
-        check_failed_drain(label, 1, injected_at, 0, ReadFailIndex, ev_pkg::ShardReadError);
-        cuts++;
-      end
-      for (int at = halt; at < done; at += 7) begin
-        label = $sformatf("failed_cut hold %0d write fail at %0d", hold, at);
-        run_recover(label, InjWriteFail, at);
-        if (injected_at == NoCycle) fail_run(label, "no write fail event");
-        check_failed_drain(label, 1, NoCycle, 1, WriteFailIndex, ev_pkg::ShardWriteError);
+    for (int job = 0; job < 2; job++) begin
+      set_job(job);
+      for (int hold = -1; hold <= 8; hold += 9) begin
+        int halt;
+        int stop;
+        int done;
+        string name = $sformatf("failed_cut %s hold %0d", decode_op.name(), hold);
+        fail_check = 1;
+        write_latency = 400;
+        hold_after_halt = hold;
+        hold_write = 0;
+        run_decode({name, " reference"}, InjNone, 0);
+        check_failed_drain({name, " reference"}, 1, NoCycle, 0, NoCycle, 8'h00);
+        halt = trace.halt_first - dispatch_at;
+        stop = trace.stop_at - dispatch_at;
+        done = first_data_done() - dispatch_at;
+
+        for (int at = halt - 3; at <= done; at++) begin
+          string label = $sformatf("%s abort at %0d", name, at);
+          run_decode(label, InjAbort, at);
+          if (at < halt && trace.record.status == ev_pkg::CplAborted) begin
+            check_run(label, ev_pkg::CplAborted, ev_pkg::NoShard);
+            check_status(label, 0, NoCycle, 8'h00, NoCycle, 8'h00);
+            continue;
+          end
+          // The abort is a level, so one that comes before STOP cuts from its first cycle
+          check_failed_drain(label, 1,
+                             (injected_at > trace.halt_first) ? injected_at : trace.halt_first, 0,
+                             NoCycle, 8'h00);
+          cuts++;
+        end
+
+        read_fail_needs_load = 1'b0;
+        for (int at = halt; at <= stop; at++) begin
+          string label = $sformatf("%s read fail at %0d", name, at);
+          run_decode(label, InjReadFail, at);
+          check_failed_drain(label, 1, injected_at, 0, ReadFailIndex, ev_pkg::ShardReadError);
+          cuts++;
+        end
+
+        for (int at = halt; at < done; at += 7) begin
+          string label = $sformatf("%s write fail at %0d", name, at);
+          run_decode(label, InjWriteFail, at);
+          if (injected_at == NoCycle) fail_run(label, "no write fail event");
+          check_failed_drain(label, 1, NoCycle, 1, WriteFailIndex, ev_pkg::ShardWriteError);
+        end
       end
     end
+    set_job(0);
     hold_after_halt = -1;
     $display("ev_seq_stop_tb: failed_cut: %0d runs cut by an abort or a read error", cuts);
   endtask
@@ -1097,7 +1133,7 @@ module ev_seq_stop_tb;
     fail_check = -1;
     write_latency = 300;
     hold_after_halt = -1;
-    run_recover(label, InjNone, 0);
+    run_decode(label, InjNone, 0);
     check_run(label, ev_pkg::CplOk, ev_pkg::NoShard);
     check_status(label, 1, NoCycle, 8'h00, NoCycle, 8'h00);
     job_cycles = trace.end_at - dispatch_at;
@@ -1111,7 +1147,7 @@ module ev_seq_stop_tb;
         logic [15:0] index = ev_pkg::NoShard;
         logic [7:0] code = 8'h00;
         label = $sformatf("other_stops %s at %0d", kind.name(), at);
-        run_recover(label, kind, at);
+        run_decode(label, kind, at);
         case (kind)
           InjAbort: status = ev_pkg::CplAborted;
           InjReadFail: begin
