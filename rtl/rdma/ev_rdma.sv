@@ -545,7 +545,7 @@ module ev_rdma #(
     else if (err_position < job_t) err_index = job_k + err_position;
     else err_index = err_position - job_t;
   end
-  assign fail_now   = err_event_q && !err_q && !job_stop_i && !job_start_i;
+  assign fail_now   = err_event_q && !err_q && !job_start_i;
   assign job_failed = err_q && !job_stop_i && !job_start_i;
 
   // ev_seq's halt cancels the job's commands from its first cycle, as the stop pulse
@@ -576,12 +576,13 @@ module ev_rdma #(
       err_q <= 1'b0;
       err_index_q <= '0;
     end else begin
-      // Every command of the job is cancelled by a halt, so an error in its cycle is too
-      err_event_q <= err_valid && !cancelled_q[err_slot] && !halt;
+      // An error of a cancelled load is reported too, because a job stopped by a failed
+      // check still writes out its passed tiles, and any read error must stop that
+      err_event_q <= err_valid;
       err_slot_q <= err_slot;
       err_row_q <= err_row;
       err_pointers_q <= err_pointers;
-      if (job_start_i || job_stop_i) begin
+      if (job_start_i) begin
         err_q <= 1'b0;
       end else if (fail_now) begin
         err_q <= 1'b1;

@@ -6,7 +6,7 @@
 // also gets the stop as a level from its first cycle, because an offered write command may
 // wait for a command slot, and the write-out must not go on meanwhile. A failed check is
 // no such stop for ev_wdma: the tiles before it passed, so their write commands are let
-// through and finish, unless an abort or a read error comes while the job drains. The job
+// through and finish, unless an abort or an error comes while the job drains. The job
 // ends after the drain and, when the outcome asks for it, the status array.
 
 module ev_seq_job #(
@@ -123,6 +123,17 @@ module ev_seq_job #(
   logic unlocated_q;
   logic write_cut_q;
 
+  // A failed check stops the loads and the later tiles, while the write commands of the
+  // tiles that passed run to their end, so that FAILED always means every earlier tile was
+  // written in full. An abort or an error in that drain stops the write-out as in a
+  // running job and takes over the status, because the tile being written out can then be
+  // left in part.
+  logic check_failed;
+  logic failed_drain;
+
+  assign check_failed = (status_q == ev_pkg::CplFailed);
+  assign failed_drain = check_failed && (state_q == StStop || state_q == StDrain);
+
   // First error or abort of the running job
   logic load_error;
   logic [IndexWidth-1:0] load_error_index;
@@ -148,7 +159,7 @@ module ev_seq_job #(
     fail_index = ev_pkg::NoShard;
     fail_shard = 1'b0;
     pointer_error = 1'b0;
-    if (state_q == StPointers || state_q == StCount || state_q == StRun) begin
+    if (state_q == StPointers || state_q == StCount || state_q == StRun || failed_drain) begin
       if (load_error) begin
         // ev_rdma may report a pointer-list error on the first command after
         // LoadPointers, so the index code counts as well as the state
@@ -171,6 +182,10 @@ module ev_seq_job #(
     end
   end
 
+  logic first_fail;
+
+  assign first_fail = fail && (!failed_q || failed_drain);
+
   // The status array follows every outcome except INVALID, ABORTED and a pointer-list error
   logic status_wanted;
 
@@ -178,14 +193,6 @@ module ev_seq_job #(
       (status_q == ev_pkg::CplOk || status_q == ev_pkg::CplReadError ||
        status_q == ev_pkg::CplWriteError || status_q == ev_pkg::CplFailed ||
        status_q == ev_pkg::CplMismatch);
-
-  // A failed check stops the loads and the later tiles, while the write commands of the
-  // tiles that passed run to their end. An abort or a read error in that drain stops them
-  // as it would in a running job, and a shard-write error stops them inside ev_wdma. The
-  // status stays FAILED.
-  logic check_failed;
-
-  assign check_failed = (status_q == ev_pkg::CplFailed);
 
   // More than T shards marked erased, counted once the pointer table is written
   localparam int unsigned CountWait = 3;
@@ -266,15 +273,15 @@ module ev_seq_job #(
       if (state_q == StCount && state_d == StDrain) status_q <= ev_pkg::CplInvalid;
       if (state_q == StRun && state_d == StDrain && mismatch_i) status_q <= ev_pkg::CplMismatch;
       count_wait_q <= (state_q == StCount) ? count_wait_q + 2'd1 : '0;
-      write_cut_q <= (state_q == StStop || state_q == StDrain) && check_failed &&
-          (write_cut_q || abort || load_error);
+      write_cut_q <= (state_q == StStop || state_q == StDrain) &&
+          (write_cut_q || (failed_drain && fail));
 
       // Pointer list command
       if (state_d == StPointers && state_q == StStart) pointers_valid_q <= 1'b1;
       else if (pointers_ready_i) pointers_valid_q <= 1'b0;
 
       // First error or abort
-      if (fail && !failed_q) begin
+      if (first_fail) begin
         failed_q <= 1'b1;
         status_q <= fail_status;
         error_index_q <= fail_index;
@@ -326,7 +333,7 @@ module ev_seq_job #(
   assign write_halt_o = (job_halt_o && !check_failed) || write_cut_q;
   assign pointers_valid_o = pointers_valid_q;
   assign run_o = (state_q == StRun);
-  assign record_valid_o = fail && !failed_q && fail_shard;
+  assign record_valid_o = first_fail && fail_shard;
   assign record_index_o = fail_index;
   assign record_code_o = (fail_status == ev_pkg::CplReadError) ?
       ev_pkg::ShardReadError : ev_pkg::ShardWriteError;
@@ -374,14 +381,14 @@ module ev_seq_job #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_stop_o |-> !engine_offering_i)
   else $error("ev_seq_job: stop while a command is offered");
   // ev_wdma gets the stop of every outcome but FAILED, and in a FAILED drain the first
-  // abort or read error reaches it in the next cycle
+  // abort or error reaches it in the next cycle and replaces FAILED
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !check_failed |-> write_halt_o == job_halt_o && write_stop_o == job_stop_o)
+      !check_failed && !write_cut_q |-> write_halt_o == job_halt_o && write_stop_o == job_stop_o)
   else $error("ev_seq_job: ev_wdma stop differs from the job stop outside FAILED");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      check_failed && (state_q inside {StStop, StDrain}) && (abort || load_error) |=>
-      !settled_q || write_halt_o || state_q inside {StStatus, StEnd})
-  else $error("ev_seq_job: abort or read error in a FAILED drain did not halt ev_wdma");
+      failed_drain && fail |=> !settled_q || (write_halt_o || state_q inside {StStatus, StEnd}) &&
+      status_q != ev_pkg::CplFailed)
+  else $error("ev_seq_job: abort or error in a FAILED drain did not stop ev_wdma");
 
   // A write error in a running job stops it, and unless a read error came in the same
   // cycle it is the job's error, with the shard's mark in the status array
