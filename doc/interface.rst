@@ -976,7 +976,9 @@ Errors
        into the slot that the failed record left free.
 
 An error that follows the first one in the same job does not change the status or
-the error index.
+the error index. A failed check is not such a first error: an abort or an error
+response in the drain of a FAILED job takes over its outcome (see Outcomes of the data
+jobs).
 
 Outcomes of the data jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1040,13 +1042,15 @@ tiles" are the tiles of columns that were written before the stop.
      - FAILED with the solves used and the bad-shard count including the shards
        located so far. Earlier tiles are written in full, as for RECOVER. Status array:
        UNRECOVERED for every shard in B.
-   * - ABORT or shard-write error while a FAILED job finishes an earlier tile
-     - No new write burst starts more than 16 cycles after the B response of the ABORT
-       write or the error response, and bursts already started finish. That earlier
-       tile can then be left written in part. The record stays FAILED, with its status
-       array, and an abort is acknowledged after it. A read error response that comes
-       after the failed check changes nothing, because the stop has cancelled the job's
-       loads by then.
+   * - ABORT or error response while a FAILED job drains
+     - The job stops as a running job would, and its outcome replaces FAILED, because
+       the tile being written out can then be left written in part. An ABORT gives
+       ABORTED without a status array, and an error response on a shard read or write
+       gives READ_ERROR or WRITE_ERROR with the shard's list index and status array as
+       above. This holds for a read error on a load that the failed check cancelled
+       too. No read and no new write burst starts more than 16 cycles after the B
+       response of the ABORT write or the error response. A FAILED record therefore
+       always has every tile before the failing one written in full.
 
 After a global halt, software can inspect the rings, fix the cause,
 and clear ``STATUS.HALTED`` to resume. A queue halted by a fetch error resumes at the
@@ -1248,9 +1252,9 @@ These are the outcomes where two requests meet on one register, slot or resource
    * - Abort of a job that is stopping or has stopped on an error
      - Between the error response and the end of the job's drain the order is free,
        so the record carries the error status or ABORTED. A job that failed its check
-       keeps FAILED, and its write-out stops as for an abort of a running job. Once
-       the job has collected its outstanding responses the error status is kept. The
-       abort is acknowledged after that record.
+       completes ABORTED when the abort comes before its drain ends (see Outcomes of
+       the data jobs). Once the job has collected its outstanding responses the error
+       status is kept. The abort is acknowledged after that record.
    * - Abort of a queue whose buffer entry holds a fetch error not yet dispatched
      - The entry is dropped and no record is written. The descriptor stays at the
        head, so the fetch is tried again on re-enable.

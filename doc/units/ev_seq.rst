@@ -608,12 +608,18 @@ because the tiles before the failing one passed, and the runner offers a write c
 only for a tile that passed. ev_wdma takes its stop and halt from ``write_stop_o`` and
 ``write_halt_o``, which equal ``job_stop_o`` and ``job_halt_o`` for every outcome but
 FAILED and stay low for FAILED, so the write-out of the tile before the failing one
-runs to its end, and ``DRAIN`` waits for it. An abort, or a read fail event, in
-``STOP`` or ``DRAIN`` of a FAILED job raises ``write_halt_o`` in the next cycle (the
-register ``write_cut_q``) and keeps it up to the end of ``DRAIN``, which cancels
-ev_wdma's commands as the halt of any other stop does. A shard-write error in that
-drain stops ev_wdma from inside, as it always does. The status stays FAILED, and the
-status array then follows, as for an error.
+runs to its end, and ``DRAIN`` waits for it. The status array then follows, as for an
+error.
+
+In ``STOP`` or ``DRAIN`` of a FAILED job the first abort, read error or write error is
+taken as in a running job. Its status, error index and status-array mark replace
+FAILED, because the write-out can now be left in part, and ``write_halt_o`` rises in
+the next cycle (the register ``write_cut_q``) and stays up to the end of ``DRAIN``, which
+cancels ev_wdma's commands as the halt of any other stop does. A shard-write error has
+already stopped ev_wdma from inside. The state machine goes on as before, and once the
+status is no longer FAILED a later event changes nothing. ev_rdma reports a read error
+on a load that the stop cancelled too, so a read error anywhere in the drain stops the
+write-out.
 
 Abort and error cases at the ports, with the records and status arrays they give, are
 listed in the host interface chapter (Errors, Outcomes of the data jobs).
@@ -796,8 +802,8 @@ Every struct type is a type parameter, filled by ev_top from
    * - ``write_stop_o``, ``write_halt_o``
      - out
      - Stop pulse and halt of ev_wdma. Equal to ``job_stop_o`` and ``job_halt_o``
-       except in a FAILED job, where only an abort or a read fail event in its drain
-       raises the halt.
+       except in a FAILED job, where only an abort or an error in its drain raises the
+       halt.
    * - ``load_valid_o``, ``load_ready_i``, ``load_o``
      - out
      - Load commands to ev_rdma (``load_cmd_t``).
@@ -924,8 +930,8 @@ Each module ends with its concurrent assertions:
 * once the job has failed, a command is offered only in ``STOP``, while
   ``job_halt_o`` is high;
 * ``write_stop_o`` and ``write_halt_o`` equal ``job_stop_o`` and ``job_halt_o`` unless
-  the status is FAILED, and in a FAILED drain an abort or a read fail event raises
-  ``write_halt_o`` in the next cycle;
+  the status is FAILED or the write-out was cut, and in a FAILED drain an abort or an
+  error raises ``write_halt_o`` in the next cycle and replaces FAILED;
 * the two sources of each command port are never active together, and nothing is
   offered while ev_seq is idle;
 * ``job_end_valid_o`` only with no pass in flight, the drain left only with both
@@ -957,9 +963,12 @@ reference planner, written from this section, predicts every load, pass and writ
 command of a job, and each command is compared with it as it is issued. The models
 add random ready backpressure and done latencies, inject read and write errors at
 chosen list indices, report a write error either on the command's done or as ev_wdma's
-fail event, cancel commands on ``job_stop_o`` and on the fail event as the DMA units
-do, and check
-the ownership and ordering rules above at every command.
+fail event, and cancel commands as the DMA units do: the ev_rdma model on
+``job_halt_o`` and ``job_stop_o``, with no done for a cancelled load, and the ev_wdma
+model on ``write_halt_o``, ``write_stop_o`` and its own fail event. They check the
+ownership and ordering rules above at every command, and in every cycle that
+``write_stop_o`` and ``write_halt_o`` equal ``job_stop_o`` and ``job_halt_o``, since no
+job of this testbench fails its check.
 
 The ev_xform model keeps ev_xform's pass handshake. Its ready is high only while no
 pass is in flight, so it is low in the cycle of ``pass_done_valid`` and a new pass
@@ -1021,9 +1030,10 @@ default build only), with seed 1, from random initial state and with assertions 
      - 4,000 random three-layer accesses to the parity buffer through its array
        port, reads checked after the read latency, and the read counter.
 
-``make test-seq`` runs these 21 and the stop test below.
+``make test-seq`` runs these 21 and the four stop tests below.
 
-The unit testbench does not reach the DELTA, VERIFY, RECOVER and REPAIR programs. Its
+The unit testbench does not reach the DELTA, VERIFY, RECOVER and REPAIR programs (the
+stop testbench below runs RECOVER and REPAIR through a failed check). Its
 ev_loc, ev_kes and ev_fix ports are tied off (commands always ready, no dones, no
 failing check), and its ev_xform model has no scale, mask or Forney step, so those
 programs are exercised only by the top-level tests of the verification plan.
@@ -1043,6 +1053,35 @@ solve (145 and 133 runs). Every run must end ABORTED, no load, write, ev_loc, ev
 or status command may be offered in the ``job_stop_o`` cycle, and each job type must
 have a run that enters ``STOP`` in the cycle of a successful done (the aborts 137
 and 125 cycles after dispatch). Any assertion message fails the run as well.
+
+Three more runs of the stop testbench (``test-seq-stop-failed_drain``,
+``-failed_cut`` and ``-other_stops``) drive the ev_wdma stop of a failed check. There
+the ev_fix result is set for each check and the bad set is driven, and RECOVER and
+REPAIR (16, 12) run with 1,400-byte shards, three tiles of 256, 256 and 188 columns
+(REPAIR with three shards erased and a solve limit of 0, so its first failing check
+fails the stripe).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Contents
+   * - ``failed_drain``
+     - The check of tile 0, 1 or 2 fails while the write-out of the tile before it is
+       outstanding, its done swept from before the failure to 400 cycles after it, and
+       the write command also held 1 to 12 cycles into ``STOP``. ``write_halt_o`` and
+       ``write_stop_o`` must stay low, the write command must be taken and done, and
+       the job must end FAILED with 0xFFFF and its status array after the done.
+   * - ``failed_cut``
+     - As ``failed_drain``, with an abort in every cycle from 3 cycles before
+       ``STOP`` to the write-out's done, a read fail event in ``STOP``, and a write
+       fail event in the drain. After an abort or a read fail event
+       ``write_halt_o`` must rise in the next cycle and stay up to the end of
+       ``DRAIN``. A write fail event leaves it low, and the record stays FAILED.
+   * - ``other_stops``
+     - Aborts, read errors and write errors swept over a RECOVER that passes. The
+       ev_wdma stop and halt must equal the job's in every cycle.
 
 The ``invalid`` test skips the legal descriptors of the built job types, which it reads
 from ``jobs_built_o``. ``make lint-seq`` runs Verilator
