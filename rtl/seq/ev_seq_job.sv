@@ -129,10 +129,14 @@ module ev_seq_job #(
   // running job and takes over the status, because the tile being written out can then be
   // left in part.
   logic check_failed;
+  logic drain_done;
   logic failed_drain;
 
+  // An abort in the last cycle of the drain finds every response collected, and it would
+  // otherwise meet a status array already chosen for FAILED, so FAILED is kept
   assign check_failed = (status_q == ev_pkg::CplFailed);
-  assign failed_drain = check_failed && (state_q == StStop || state_q == StDrain);
+  assign drain_done   = !stop_q && passes_idle_i && !engine_busy_i && rdma_idle_i && wdma_idle_i;
+  assign failed_drain = check_failed && (state_q == StStop || (state_q == StDrain && !drain_done));
 
   // First error or abort of the running job
   logic load_error;
@@ -222,11 +226,7 @@ module ev_seq_job #(
         else if (engine_done_i) state_d = StDrain;
       end
       StStop: if (!engine_offering_i && !pointers_valid_q) state_d = StDrain;
-      StDrain: begin
-        if (!stop_q && passes_idle_i && !engine_busy_i && rdma_idle_i && wdma_idle_i) begin
-          state_d = status_wanted ? StStatus : StEnd;
-        end
-      end
+      StDrain: if (drain_done) state_d = status_wanted ? StStatus : StEnd;
       StStatus: if (write_done_valid_i) state_d = StEnd;
       StEnd: if (job_end_ready_i) state_d = StIdle;
       default: state_d = StIdle;
@@ -369,6 +369,9 @@ module ev_seq_job #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StDrain && state_d != StDrain |-> rdma_idle_i && wdma_idle_i && passes_idle_i)
   else $error("ev_seq_job: drain left with work outstanding");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StStatus |-> status_q != ev_pkg::CplAborted && status_q != ev_pkg::CplInvalid)
+  else $error("ev_seq_job: status array of an outcome that has none");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_start_o |=> !settled_q || !job_start_o)
   else $error("ev_seq_job: job start longer than one cycle");
