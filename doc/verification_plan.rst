@@ -1998,6 +1998,10 @@ the target. Depths count clock cycles from the start of reset.
      - ev_fix of the default build, inputs free
      - ``prove`` (abc pdr, unbounded), ``cover`` (smtbmc bitwuzla, 8)
      - 300 s
+   * - ``formal-job``
+     - ev_seq_job, inputs free
+     - ``prove`` (abc pdr, unbounded), ``cover`` (smtbmc bitwuzla, 16)
+     - 300 s
 
 The ring proofs are described with their harness in ``dv/formal/ring/README.rst``.
 ``abort_owner`` and ``dispatch_entry`` keep a few lemmas on ev_csr's own state beside
@@ -2086,6 +2090,86 @@ whole chain is still checked only by the router's simulation assertion (ev_fix b
 outside the cover of the pass hold), in the top-level tests, because the ev_seq unit
 testbench ties ``fix_busy_i`` low. With a copy of ev_fix whose busy also
 included its failure flag, ``busy_recent`` failed at step 7.
+
+Stop of ev_wdma in a FAILED job
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After a failed check ev_seq_job stops ev_rdma and the runners but lets ev_wdma finish
+the write-out of the tiles that passed, until an abort or an error comes in that drain.
+``formal-job`` proves this at ev_seq_job's ports with every input free. The checker
+takes the phases from the ports. A FAILED job lasts from the cycle after a failed check
+in ``RUN`` with no abort or error in the same cycle until its record is taken. Its stop
+is the cycles of ``job_halt_o``, and its drain lasts from the stop pulse until the
+status array is sent or the record is offered. The cut is the first abort, read error
+or write error in the stop or the drain, as ev_seq_job takes them. A read error is
+``read_fail_valid_i`` or a ``load_done`` with its error bit, a write error is
+``write_fail_valid_i`` or a ``write_done`` with its error bit, and in a tie a read error
+wins over a write error and both win over an abort.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Statement
+   * - ``write_same``
+     - Outside a FAILED job ``write_stop_o`` and ``write_halt_o`` equal ``job_stop_o``
+       and ``job_halt_o``.
+   * - ``write_halt_cut``
+     - In a FAILED job ``write_halt_o`` is high exactly from the cycle after the cut to
+       the first cycle after the drain, and low throughout a job without a cut.
+   * - ``write_stop_cut``
+     - In a FAILED job ``write_stop_o`` pulses exactly when ``job_stop_o`` does after a
+       cut, which happens for a cut in the stop.
+   * - ``drain_opened``
+     - The drain of a FAILED job opens with ``job_stop_o``, which ev_rdma still gets.
+   * - ``status_failed``, ``failed_kept``
+     - The status is FAILED exactly when the job stopped on its check and saw no cut,
+       and its error index does not move until the next dispatch.
+   * - ``status_cut``
+     - After a cut the status is ABORTED, READ_ERROR or WRITE_ERROR with the event's
+       index (0xFFFF for an abort) until the next dispatch, whatever comes later.
+   * - ``record_cut``
+     - In a FAILED job ``record_valid_o`` is high only in the cycle of a cut by a read
+       or write error, with the event's index and the READ_ERROR or WRITE_ERROR code.
+       A read error with the pointer-list or new-data code names no shard and gets no
+       mark.
+
+The halt stays high for one cycle after the drain, in the first cycle of the status
+array or of the record. That does no harm, because ev_wdma does not cancel a
+status-array command (ev_wdma chapter, Stop and errors). The proof is abc pdr without a bound. The cover task runs under three
+assumptions on the neighbours, which the proof drops: ev_rdma answers only loads of a
+started job, ev_wdma answers only the runner's writes and the status array, and the
+runners offer commands only in ``RUN`` or the stop. It reaches a cut in the drain by
+each of the three sources with the halt in the next cycle, a read error in the stop,
+the stop pulse passed to ev_wdma after a cut in the stop, a write error after a
+read-error cut, a FAILED status array with the halt low and one with the halt still
+high, and the record taken with and without a cut, at steps 12 to 15. In three runs of
+``make formal-job`` at a load average of about 7 the proof took under a second and the
+cover 10 to 11 s, in process time.
+
+Deliberate test bugs planted in scratch copies of ev_seq_job (not rows of the mutant
+list) each fail the proof with a trace in ``engine_0/trace.vcd``. abc pdr names only
+the first property that it finds failing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Planted fault
+     - Result
+   * - No takeover in the drain (``first_fail = fail && !failed_q``)
+     - ``record_cut`` fails at step 13
+   * - Write errors do not cut (``write_cut_q`` set only by an abort or a read error
+       in a FAILED drain)
+     - ``write_halt_cut`` fails at step 16
+   * - ``write_halt_o = job_halt_o``
+     - ``write_halt_cut`` fails at step 12
+   * - The stop pulse held back from ev_wdma after a cut
+     - ``write_stop_cut`` fails at step 13
+   * - An event after the cut taken again (the drain still counted as FAILED once
+       ``write_cut_q`` is set)
+     - ``record_cut`` fails at step 14
 
 Stop and completion records in ev_wdma
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,4 +1,4 @@
-// ev_seq_job with every input free, and the checks of ev_wdma's stop and the FAILED status
+// ev_seq_job with every input free, and the checks of ev_wdma's stop and a FAILED job's outcome
 
 module ev_seq_job_formal (
     input logic                               clk_i,
@@ -145,13 +145,20 @@ module ev_seq_job_formal (
       .write_halt_o         (write_halt),
       .load_done_valid_i    (load_done_valid_i),
       .load_error_i         (load_error_i),
+      .load_error_index_i   (load_error_index_i),
       .read_fail_valid_i    (read_fail_valid_i),
+      .read_fail_index_i    (read_fail_index_i),
       .write_done_valid_i   (write_done_valid_i),
       .write_error_i        (write_error_i),
+      .write_error_index_i  (write_error_index_i),
       .write_fail_valid_i   (write_fail_valid_i),
+      .write_fail_index_i   (write_fail_index_i),
       .run_o                (run),
       .engine_offering_i    (engine_offering_i),
       .engine_fail_i        (engine_fail_i),
+      .record_valid_o       (record_valid),
+      .record_index_o       (record_index),
+      .record_code_o        (record_code),
       .status_send_o        (status_send)
   );
 

@@ -1,4 +1,4 @@
-// Stop and halt of ev_wdma against the job's own, and the FAILED status, at ev_seq_job's ports
+// Stop and halt of ev_wdma against the job's own, and the status of a FAILED job, at ev_seq_job's ports
 
 module ev_seq_job_props (
     input logic clk_i,
@@ -18,16 +18,24 @@ module ev_seq_job_props (
     input logic write_stop_o,
     input logic write_halt_o,
 
-    input logic load_done_valid_i,
-    input logic load_error_i,
-    input logic read_fail_valid_i,
-    input logic write_done_valid_i,
-    input logic write_error_i,
-    input logic write_fail_valid_i,
-    input logic run_o,
-    input logic engine_offering_i,
-    input logic engine_fail_i,
-    input logic status_send_o
+    input logic                               load_done_valid_i,
+    input logic                               load_error_i,
+    input logic [ev_pkg::ShardIndexWidth-1:0] load_error_index_i,
+    input logic                               read_fail_valid_i,
+    input logic [ev_pkg::ShardIndexWidth-1:0] read_fail_index_i,
+    input logic                               write_done_valid_i,
+    input logic                               write_error_i,
+    input logic [ev_pkg::ShardIndexWidth-1:0] write_error_index_i,
+    input logic                               write_fail_valid_i,
+    input logic [ev_pkg::ShardIndexWidth-1:0] write_fail_index_i,
+    input logic                               run_o,
+    input logic                               engine_offering_i,
+    input logic                               engine_fail_i,
+
+    input logic                                                record_valid_o,
+    input logic                  [ev_pkg::ShardIndexWidth-1:0] record_index_o,
+    input ev_pkg::shard_status_e                               record_code_o,
+    input logic                                                status_send_o
 );
 
   logic load_error;
@@ -40,9 +48,33 @@ module ev_seq_job_props (
   assign dispatch = job_valid_i && job_ready_o;
   assign record_taken = job_end_valid_o && job_end_ready_i;
 
-  // A failed check is the job's stop when no error response or abort comes in the same
-  // cycle. The interface leaves the order free for such a tie, and we take the design's
-  // choice, which gives the error or the abort.
+  // Outcome of an abort or error as ev_seq_job takes it. A read error wins a tie with a
+  // write error and both win over an abort. The interface leaves that order free, and we
+  // take the design's. The fail event carries its index, and a done with an error the
+  // index beside it. The pointer-list and new-data codes of a read error name no shard,
+  // so they get no mark.
+  ev_pkg::cpl_status_e                               event_status;
+  logic                [ev_pkg::ShardIndexWidth-1:0] event_index;
+  logic                                              event_shard;
+
+  always_comb begin
+    if (load_error) begin
+      event_status = ev_pkg::CplReadError;
+      event_index  = read_fail_valid_i ? read_fail_index_i : load_error_index_i;
+      event_shard  = event_index != ev_pkg::PtrListError && event_index != ev_pkg::DeltaDataError;
+    end else if (write_error) begin
+      event_status = ev_pkg::CplWriteError;
+      event_index  = write_fail_valid_i ? write_fail_index_i : write_error_index_i;
+      event_shard  = 1'b1;
+    end else begin
+      event_status = ev_pkg::CplAborted;
+      event_index  = ev_pkg::NoShard;
+      event_shard  = 1'b0;
+    end
+  end
+
+  // A failed check is the job's stop only when no error response or abort comes in the
+  // same cycle, since those win the tie
   logic check_stop;
 
   assign check_stop = run_o && engine_fail_i && !load_error && !write_error && !job_abort_i;
@@ -85,37 +117,38 @@ module ev_seq_job_props (
     end
   end
 
-  // Abort or read error in the stop or the drain, the cycle after it, and the cycles of
-  // the stop and drain before it
-  logic cut;
-  logic cut_q;
-  logic cut_next_q;
-  logic held_q;
+  // First abort or error in the stop or the drain, with its outcome kept until the next
+  // dispatch, and whether the cycle before was in the stop or the drain
+  logic                                              cut;
+  logic                                              cut_q;
+  ev_pkg::cpl_status_e                               cut_status_q;
+  logic                [ev_pkg::ShardIndexWidth-1:0] cut_index_q;
+  logic                                              held_q;
 
-  assign cut = (in_stop || in_drain) && (job_abort_i || load_error);
+  assign cut = (in_stop || in_drain) && !cut_q && (load_error || write_error || job_abort_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cut_q <= 1'b0;
-      cut_next_q <= 1'b0;
+      cut_status_q <= ev_pkg::CplOk;
+      cut_index_q <= ev_pkg::NoShard;
       held_q <= 1'b0;
     end else begin
-      if (!failed_q) cut_q <= 1'b0;
+      if (dispatch) cut_q <= 1'b0;
       else if (cut) cut_q <= 1'b1;
-      cut_next_q <= cut;
+      if (cut) begin
+        cut_status_q <= event_status;
+        cut_index_q  <= event_index;
+      end
       held_q <= in_stop || in_drain;
     end
   end
 
-  // Status and error index of the previous cycle, and the stop that made it FAILED
-  ev_pkg::cpl_status_e                               status_q;
-  logic                [ev_pkg::ShardIndexWidth-1:0] error_index_q;
-  logic                                              check_stop_q;
+  // Error index of the previous cycle, and the stop that made the job FAILED
+  logic [ev_pkg::ShardIndexWidth-1:0] error_index_q;
+  logic                               check_stop_q;
 
-  always_ff @(posedge clk_i) begin
-    status_q <= job_end_status_o;
-    error_index_q <= job_end_error_index_o;
-  end
+  always_ff @(posedge clk_i) error_index_q <= job_end_error_index_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) check_stop_q <= 1'b0;
@@ -155,32 +188,43 @@ module ev_seq_job_props (
 
   assign write_same = failed_q || (write_halt_o == job_halt_o && write_stop_o == job_stop_o);
 
-  // P2: in a FAILED job no stop pulse reaches ev_wdma, and its halt is low until the
-  // cycle after an abort or read error in the stop or drain, high from then to the end of
-  // the drain, and low again from the second cycle after the drain
-  logic write_no_stop;
-  logic write_halt_late;
+  // P2: in a FAILED job the halt of ev_wdma is high exactly from the cycle after the cut
+  // to the cycle after the drain, and the stop pulse reaches ev_wdma only after a cut in
+  // the stop. Without a cut both stay low.
   logic write_halt_cut;
-  logic write_halt_released;
+  logic write_stop_cut;
 
-  assign write_no_stop = !(failed_q && write_stop_o);
-  assign write_halt_late = !(failed_q && !cut_q && write_halt_o);
-  assign write_halt_cut = !(cut_next_q || (cut_q && (in_stop || in_drain))) || write_halt_o;
-  assign write_halt_released = !(failed_q && !in_stop && !in_drain && !held_q && write_halt_o);
+  assign write_halt_cut = !failed_q || (write_halt_o == (cut_q && held_q));
+  assign write_stop_cut = !failed_q || (write_stop_o == (job_stop_o && cut_q));
 
   // The drain of a FAILED job opens with the stop pulse, which ev_rdma still gets
   logic drain_opened;
 
   assign drain_opened = !(failed_q && halt_q && !job_halt_o) || job_stop_o;
 
-  // P3: FAILED is the outcome exactly when the job stopped on its check, and an abort or
-  // error after that changes neither the status nor the error index
+  // P3: FAILED is the outcome exactly when the job stopped on its check and saw no cut,
+  // and its error index does not move. After a cut the outcome is the cut's, with its
+  // index, whatever comes later.
   logic status_failed;
-  logic status_kept;
+  logic failed_kept;
+  logic status_cut;
 
-  assign status_failed = (job_end_status_o == ev_pkg::CplFailed) == outcome_failed_q;
-  assign status_kept = !(failed_q && !check_stop_q) ||
-      (job_end_status_o == status_q && job_end_error_index_o == error_index_q);
+  assign status_failed = (job_end_status_o == ev_pkg::CplFailed) == (outcome_failed_q && !cut_q);
+  assign failed_kept = !(outcome_failed_q && !cut_q && !check_stop_q) ||
+      job_end_error_index_o == error_index_q;
+  assign status_cut = !(outcome_failed_q && cut_q) ||
+      (job_end_status_o == cut_status_q && job_end_error_index_o == cut_index_q);
+
+  // P4: the status-array mark of a FAILED job is the cut's, for a shard that a read or
+  // write error names, and there is no other
+  ev_pkg::shard_status_e event_code;
+  logic                  record_cut;
+
+  assign event_code = (event_status == ev_pkg::CplReadError) ?
+      ev_pkg::ShardReadError : ev_pkg::ShardWriteError;
+  assign record_cut = !outcome_failed_q ||
+      (record_valid_o == (cut && event_shard)) &&
+      (!record_valid_o || (record_index_o == event_index && record_code_o == event_code));
 
   // verilog_format: off
 `ifdef FORMAL
@@ -193,28 +237,46 @@ module ev_seq_job_props (
   offer_in_run_m : assume property (@(posedge clk_i) disable iff (!rst_ni) offer_in_run);
 
   write_same_a : assert property (@(posedge clk_i) disable iff (!rst_ni) write_same);
-  write_no_stop_a : assert property (@(posedge clk_i) disable iff (!rst_ni) write_no_stop);
-  write_halt_late_a : assert property (@(posedge clk_i) disable iff (!rst_ni) write_halt_late);
   write_halt_cut_a : assert property (@(posedge clk_i) disable iff (!rst_ni) write_halt_cut);
-  write_halt_released_a :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) write_halt_released);
+  write_stop_cut_a : assert property (@(posedge clk_i) disable iff (!rst_ni) write_stop_cut);
   drain_opened_a : assert property (@(posedge clk_i) disable iff (!rst_ni) drain_opened);
   status_failed_a : assert property (@(posedge clk_i) disable iff (!rst_ni) status_failed);
-  status_kept_a : assert property (@(posedge clk_i) disable iff (!rst_ni) status_kept);
+  failed_kept_a : assert property (@(posedge clk_i) disable iff (!rst_ni) failed_kept);
+  status_cut_a : assert property (@(posedge clk_i) disable iff (!rst_ni) status_cut);
+  record_cut_a : assert property (@(posedge clk_i) disable iff (!rst_ni) record_cut);
 
+  // One cut of each kind, with the halt in the next cycle and the outcome the cut's
+  abort_cut_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+                                in_drain && cut_q && write_halt_o &&
+                                job_end_status_o == ev_pkg::CplAborted);
+  read_cut_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+                               cut && read_fail_valid_i && in_drain && record_valid_o &&
+                               record_code_o == ev_pkg::ShardReadError);
+  write_cut_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+                                cut && write_fail_valid_i && in_drain && record_valid_o &&
+                                record_code_o == ev_pkg::ShardWriteError);
   abort_drain_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-                                  cut_next_q && in_drain && job_abort_i && write_halt_o);
+                                  cut_q && in_drain && job_abort_i && write_halt_o);
   read_error_stop_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-                                      in_stop && read_fail_valid_i && !job_abort_i);
+                                      cut && in_stop && read_fail_valid_i && !job_abort_i);
   write_error_drain_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-                                        in_drain && write_fail_valid_i && !cut_q);
+                                        cut && in_drain && write_fail_valid_i);
+  // A cut in the stop lets the stop pulse through to ev_wdma
+  stop_after_cut_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+                                     failed_q && write_stop_o);
+  // A second event after the cut, which changes nothing
+  second_event_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+                                   cut_q && in_drain && write_fail_valid_i &&
+                                   job_end_status_o == ev_pkg::CplReadError);
   failed_status_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
                                     failed_q && status_send_o && !write_halt_o);
   // The halt of a cut is still high in the first cycle of the status array
   cut_status_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
                                  failed_q && status_send_o && write_halt_o);
   failed_record_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-                                    failed_q && cut_q && record_taken);
+                                    failed_q && !cut_q && record_taken);
+  cut_record_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+                                 failed_q && cut_q && record_taken);
 `else
   default clocking cb @(posedge clk_i);
   endclocking
@@ -225,13 +287,13 @@ module ev_seq_job_props (
   offer_in_run_a : assert property (offer_in_run);
 
   write_same_a : assert property (write_same);
-  write_no_stop_a : assert property (write_no_stop);
-  write_halt_late_a : assert property (write_halt_late);
   write_halt_cut_a : assert property (write_halt_cut);
-  write_halt_released_a : assert property (write_halt_released);
+  write_stop_cut_a : assert property (write_stop_cut);
   drain_opened_a : assert property (drain_opened);
   status_failed_a : assert property (status_failed);
-  status_kept_a : assert property (status_kept);
+  failed_kept_a : assert property (failed_kept);
+  status_cut_a : assert property (status_cut);
+  record_cut_a : assert property (record_cut);
 `endif
   // verilog_format: on
 
