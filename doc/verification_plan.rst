@@ -2000,7 +2000,7 @@ the target. Depths count clock cycles from the start of reset.
      - 300 s
    * - ``formal-job``
      - ev_seq_job, inputs free
-     - ``prove`` (abc pdr, unbounded), ``cover`` (smtbmc bitwuzla, 16)
+     - ``prove`` and ``status`` (abc pdr, unbounded), ``cover`` (smtbmc bitwuzla, 16)
      - 300 s
 
 The ring proofs are described with their harness in ``dv/formal/ring/README.rst``.
@@ -2144,13 +2144,15 @@ runners offer commands only in ``RUN`` or the stop. It reaches a cut in the drai
 each of the three sources with the halt in the next cycle, a read error in the stop,
 the stop pulse passed to ev_wdma after a cut in the stop, a write error after a
 read-error cut, a FAILED status array with the halt low and one with the halt still
-high, and the record taken with and without a cut, at steps 12 to 15. In three runs of
-``make formal-job`` at a load average of about 7 the proof took under a second and the
-cover 10 to 11 s, in process time.
+high, and the record taken with and without a cut, at steps 12 to 15. In ten runs of
+``make formal-job`` at a load average of 7 to 8 the proof took at most a second and the
+cover 9 to 14 s, in process time.
 
 Deliberate test bugs planted in scratch copies of ev_seq_job (not rows of the mutant
 list) each fail the proof with a trace in ``engine_0/trace.vcd``. abc pdr names only
-the first property that it finds failing.
+the first property that it finds failing, and its trace need not be the shortest, so
+the step moved between runs of the same fault on two revisions of the checker (13 and
+12 for the first, 16 and 13 for the second).
 
 .. list-table::
    :header-rows: 1
@@ -2159,10 +2161,10 @@ the first property that it finds failing.
    * - Planted fault
      - Result
    * - No takeover in the drain (``first_fail = fail && !failed_q``)
-     - ``record_cut`` fails at step 13
+     - ``record_cut`` fails at step 12
    * - Write errors do not cut (``write_cut_q`` set only by an abort or a read error
        in a FAILED drain)
-     - ``write_halt_cut`` fails at step 16
+     - ``write_halt_cut`` fails at step 13
    * - ``write_halt_o = job_halt_o``
      - ``write_halt_cut`` fails at step 12
    * - The stop pulse held back from ev_wdma after a cut
@@ -2170,6 +2172,17 @@ the first property that it finds failing.
    * - An event after the cut taken again (the drain still counted as FAILED once
        ``write_cut_q`` is set)
      - ``record_cut`` fails at step 14
+
+The task ``status`` checks one property more, ``status_array``: a status array is
+sent only for OK, MISMATCH, FAILED, WRITE_ERROR and a READ_ERROR other than on the
+pointer list, the outcomes that the host interface chapter lists for it. It fails on
+the design as it stands, at step 16 with a trace. An abort in the last cycle of a
+FAILED job's drain, in which the DMA units and the passes are idle, turns the status
+into ABORTED, yet the status array that FAILED asks for still follows. The host then
+sees an ABORTED record with a status array, which the host interface chapter rules out
+(Abort, step 3, and Status array). The same holds with the abort held high until the
+record is taken, as ev_csr holds it. A scratch copy of ev_seq_job that stays in
+``DRAIN`` one cycle longer when a cut comes in its last cycle passes all three tasks.
 
 Stop and completion records in ev_wdma
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -226,6 +226,16 @@ module ev_seq_job_props (
       (record_valid_o == (cut && event_shard)) &&
       (!record_valid_o || (record_index_o == event_index && record_code_o == event_code));
 
+  // P5: the status array follows OK, MISMATCH, FAILED, WRITE_ERROR and a READ_ERROR other
+  // than on the pointer list, and no other outcome. It runs as a task of its own, so that
+  // the other checks give their result apart from it.
+  logic status_array;
+
+  assign status_array = !status_send_o ||
+      job_end_status_o inside {ev_pkg::CplOk, ev_pkg::CplMismatch, ev_pkg::CplFailed,
+                               ev_pkg::CplWriteError} ||
+      (job_end_status_o == ev_pkg::CplReadError && job_end_error_index_o != ev_pkg::PtrListError);
+
   // verilog_format: off
 `ifdef FORMAL
   logic formal_started = 1'b0;
@@ -244,6 +254,7 @@ module ev_seq_job_props (
   failed_kept_a : assert property (@(posedge clk_i) disable iff (!rst_ni) failed_kept);
   status_cut_a : assert property (@(posedge clk_i) disable iff (!rst_ni) status_cut);
   record_cut_a : assert property (@(posedge clk_i) disable iff (!rst_ni) record_cut);
+  status_array_a : assert property (@(posedge clk_i) disable iff (!rst_ni) status_array);
 
   // One cut of each kind, with the halt in the next cycle and the outcome the cut's
   abort_cut_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -294,6 +305,7 @@ module ev_seq_job_props (
   failed_kept_a : assert property (failed_kept);
   status_cut_a : assert property (status_cut);
   record_cut_a : assert property (record_cut);
+  status_array_a : assert property (status_array);
 `endif
   // verilog_format: on
 

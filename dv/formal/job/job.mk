@@ -2,7 +2,7 @@
 
 JOB_FORMAL_DIR = $(BUILD)/formal/job
 JOB_FORMAL_SBY = dv/formal/job/job.sby
-JOB_FORMAL_TASKS = prove cover
+JOB_FORMAL_TASKS = prove status cover
 JOB_FORMAL_LIMIT = 300
 
 FORMAL_TARGETS += formal-job
