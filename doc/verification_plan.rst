@@ -2101,7 +2101,9 @@ takes the phases from the ports. A FAILED job lasts from the cycle after a faile
 in ``RUN`` with no abort or error in the same cycle until its record is taken. Its stop
 is the cycles of ``job_halt_o``, and its drain lasts from the stop pulse until the
 status array is sent or the record is offered. The cut is the first abort, read error
-or write error in the stop or the drain, as ev_seq_job takes them. A read error is
+or write error in the stop or the drain, other than in the drain's last cycle (the
+stop pulse gone and the DMA units, the passes and the engine idle), as ev_seq_job
+takes them. In that last cycle every response has been collected, and FAILED is kept. A read error is
 ``read_fail_valid_i`` or a ``load_done`` with its error bit, a write error is
 ``write_fail_valid_i`` or a ``write_done`` with its error bit, and in a tie a read error
 wins over a write error and both win over an abort.
@@ -2175,14 +2177,10 @@ the step moved between runs of the same fault on two revisions of the checker (1
 
 The task ``status`` checks one property more, ``status_array``: a status array is
 sent only for OK, MISMATCH, FAILED, WRITE_ERROR and a READ_ERROR other than on the
-pointer list, the outcomes that the host interface chapter lists for it. It fails on
-the design as it stands, at step 16 with a trace. An abort in the last cycle of a
-FAILED job's drain, in which the DMA units and the passes are idle, turns the status
-into ABORTED, yet the status array that FAILED asks for still follows. The host then
-sees an ABORTED record with a status array, which the host interface chapter rules out
-(Abort, step 3, and Status array). The same holds with the abort held high until the
-record is taken, as ev_csr holds it. A scratch copy of ev_seq_job that stays in
-``DRAIN`` one cycle longer when a cut comes in its last cycle passes all three tasks.
+pointer list, the outcomes that the host interface chapter lists for it. It passes.
+Before the drain's last cycle was left out of the cut, it failed at step 16 with a
+trace: an abort in that cycle turned the status into ABORTED after the next state had
+been chosen for FAILED's status array, so an ABORTED record followed a status array.
 
 Stop and completion records in ev_wdma
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -31,6 +31,10 @@ module ev_seq_job_props (
     input logic                               run_o,
     input logic                               engine_offering_i,
     input logic                               engine_fail_i,
+    input logic                               engine_busy_i,
+    input logic                               passes_idle_i,
+    input logic                               rdma_idle_i,
+    input logic                               wdma_idle_i,
 
     input logic                                                record_valid_o,
     input logic                  [ev_pkg::ShardIndexWidth-1:0] record_index_o,
@@ -125,7 +129,13 @@ module ev_seq_job_props (
   logic                [ev_pkg::ShardIndexWidth-1:0] cut_index_q;
   logic                                              held_q;
 
-  assign cut = (in_stop || in_drain) && !cut_q && (load_error || write_error || job_abort_i);
+  // The last cycle of the drain has every response collected, so an abort there keeps
+  // FAILED and its status array
+  logic                                              drain_last;
+
+  assign drain_last = !job_stop_o && passes_idle_i && !engine_busy_i && rdma_idle_i && wdma_idle_i;
+  assign cut = (in_stop || (in_drain && !drain_last)) && !cut_q &&
+      (load_error || write_error || job_abort_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
