@@ -12,6 +12,7 @@
 `include "ev_tests_long_rows.svh"
 `include "ev_tests_write_stop.svh"
 `include "ev_tests_write_errors.svh"
+`include "ev_tests_fail_drain.svh"
 
 function automatic ev_test_base create_test(string test_name, ev_env env);
   ev_test_encode_perf encode_perf;
@@ -298,6 +299,7 @@ function automatic ev_test_base create_test(string test_name, ev_env env);
       if (test == null) test = create_long_rows_test(test_name, env);
       if (test == null) test = create_write_stop_test(test_name, env);
       if (test == null) test = create_write_errors_test(test_name, env);
+      if (test == null) test = create_fail_drain_test(test_name, env);
       return (test != null) ? test : create_host_rules_test(test_name, env);
     end
   endcase
