@@ -237,6 +237,18 @@ sweep: $(SWEEP_RUNS)
 sweep-ci: $(addprefix sweep-,$(call sweep_runs,$(SWEEP_CI_POINTS)))
 	@$(call sweep_report,$(call sweep_runs,$(SWEEP_CI_POINTS)),sweep-ci)
 
+# The write-out of the tiles that passed, after a later tile fails its check, at the
+# layout build's point and at m = 8 with the smallest N. fail_drain_sweep can run at
+# any point as sweep-POINT-fail_drain_sweep, and make test runs it at these two.
+SWEEP_DRAIN_POINTS = m16-l4-g8 m8-l4-g6
+SWEEP_DRAIN_RUNS = $(addsuffix -fail_drain_sweep,$(SWEEP_DRAIN_POINTS))
+
+.PHONY: sweep-fail-drain $(addprefix sweep-,$(addsuffix -fail_drain_sweep,$(SWEEP_POINTS)))
+TEST_TARGETS += sweep-fail-drain
+
+sweep-fail-drain: $(addprefix sweep-,$(SWEEP_DRAIN_RUNS))
+	@$(call sweep_report,$(SWEEP_DRAIN_RUNS),sweep-fail-drain)
+
 # A build that fails leaves no binary, and its runs record the failure
 $(SWEEP_DIR)/%/tb_top: JOBS = $(SWEEP_BUILD_JOBS)
 $(SWEEP_DIR)/%/tb_top: SIM_GROUPS =
@@ -284,7 +296,7 @@ define sweep_rule
 $(addprefix sweep-,$(addsuffix -$(1),$(SWEEP_POINTS))): sweep-%-$(1): $(SWEEP_DIR)/%/tb_top
 	$$(call sweep_run,$$*,$(1))
 endef
-$(foreach test,$(SWEEP_TESTS),$(eval $(call sweep_rule,$(test))))
+$(foreach test,$(SWEEP_TESTS) fail_drain_sweep,$(eval $(call sweep_rule,$(test))))
 
 # Summary of runs $(1) for target $(2), with the known-failures rules of tb-test
 define sweep_report
