@@ -151,7 +151,7 @@ its slot number in the ID contexts stays meaningful, and it then leaves without 
 cancelled and gives its ``load_done`` in that cycle, because ``load_done`` is made from
 the slot registers alone (see Paths through the cut below), so ev_seq can still get a
 ``load_done`` in the first cycle of its stop state. Commands accepted after the stop
-run normally.
+are not cancelled.
 
 The scratchpad write queue may still hold, or take in the first cycle of the halt or
 stop, writes of the cancelled commands. A write whose slot is cancelled or failed is
@@ -164,25 +164,59 @@ every command accepted after it end with ``error`` = 1 and the same
 ``error_index``, issue no more reads, and have their returning beats discarded. The
 failure reaches the slots two cycles after the failing beat leaves the lookup stage,
 so OKAY beats that pass the lookup in those two cycles are still written to the
-scratchpad. This does no harm, because ev_seq ends the job on the error. The state
-clears at the next ``job_start_i`` or ``job_stop_i``. The index is the
-list index of the shard, 0xFFFE for the pointer list and 0xFFFD for the DELTA new
+scratchpad. This does no harm, because ev_seq ends the job on the error. The index is
+the list index of the shard, 0xFFFE for the pointer list and 0xFFFD for the DELTA new
 data. The failure also leaves at once: ``read_fail_valid_o`` pulses for one cycle, in
 the first cycle in which the slots show it, with the index on ``read_fail_index_o``.
 That is five cycles after the error beat is taken on R, or later while beats ahead of it
-wait in the return path. A failed command's ``load_done`` waits for every read of it
-that is outstanding, often hundreds of cycles, and ev_seq must stop the job's write-out
-long before that. An error on a descriptor fetch only sets ``error`` in the descriptor
-response, and an error on a cancelled command gives no event.
+wait in the return path. A beat of the pointer list ahead of it can hold the path for
+the eight cycles in which the pointer writer stores its entries. A failed command's
+``load_done`` waits for every read of it that is outstanding, often hundreds of cycles,
+and ev_seq must stop the job's write-out long before that. An error on a descriptor
+fetch only sets ``error`` in the descriptor response.
 
-Every unit test checks the event: at most one between a job start or stop and the next,
-never after the first ``load_done`` that carries the error, and always with that
-``load_done``'s index. The test ``read_fail`` runs nine failing jobs (a shard in the
-first of three loads, the pointer list, and the DELTA new data, at near and far memory
-latency) with the scratchpad always ready, and fails unless each gives exactly one event
-within 8 cycles of the error beat. The events came 5 to 7 cycles after it in the three
-builds. It ends with an error on a load cancelled before its beats return and with
-descriptor fetch errors beside a clean job, neither of which may give an event.
+Only the first read error of a job is reported, and the failed state then holds until
+the next ``job_start_i``, so a job gives at most one read fail event. The error of a
+load that the halt or the stop pulse has cancelled counts too, also when its beat
+returns in the cycle of the stop pulse or after it. We need this because a job that
+fails its check is stopped while the write-out of its passed tiles goes on, and ev_seq
+must cut that write-out on any read error of the job within the 16 cycles of the host
+interface. For example, a RECOVER whose tile 1 fails its check is stopped with a load of
+tile 2 in flight. If that load gets an error response, the event follows five cycles
+later and ev_seq halts ev_wdma. Note that a command accepted after the stop of a failed
+job, before the next start, still ends with the error. ev_seq sends none there, and no
+test does.
+
+Every unit test checks the event: at most one from one job start to the next, never
+after the first ``load_done`` that carries the error, and always with the index of the
+first error response that a read of the job got on R, cancelled loads included. The
+testbench finds that index from the address of the beat's burst. The test ``read_fail``
+runs nine failing jobs (a shard in the first of three loads, the pointer list, and the
+DELTA new data, at near and far memory latency) with the scratchpad always ready, and
+fails unless each gives exactly one event within 8 cycles of the error beat. Each
+pointer-list beat taken on R before the error beat adds the eight cycles of the pointer
+writer, less those that have passed. Then come jobs stopped close to or long before
+their error responses:
+
+* three jobs whose loads are cancelled by a stop 40 to 200 cycles after they are sent,
+  at far memory latency, with the error on a shard that the first load reads;
+* a sweep with a fixed read latency and one load of one beat, in which the error beat
+  comes 20 cycles and 8 to 1 cycles before the stop pulse, in its cycle, and 1 to 8
+  cycles after it;
+* two jobs stopped straight after their event, with error beats of the job still to
+  come (14 to 34 of them after the stop in the three builds).
+
+Each must give exactly one event, with the index of the failing shard, within 8 cycles
+of its first error beat. The test ends with descriptor fetch errors beside a
+clean job, which may give no event. Data errors gave the event 5 to 7 cycles after the
+error beat in the three builds. A pointer-list error came 19 cycles after it in the
+m8 build, with four beats of the list's second burst taken just ahead of it.
+
+The test ``halt`` gives its four jobs at far memory latency an error response on a read
+that is in flight when ``job_halt_i`` rises, on a row of the first long load or on the
+pointer list. The beat returns 270 to 371 cycles after the halt rose, and the job must
+give exactly one event for that shard or list within 8 cycles of it, while no read of
+the job starts after the halt, as in its other rounds.
 
 ``idle_o`` is high when no command is queued or executing, no ID is busy and every
 pipeline stage is empty. It is an AND of state registers, so it is low in the cycle

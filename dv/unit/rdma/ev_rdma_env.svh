@@ -134,12 +134,29 @@ class ev_rdma_env;
   longint unsigned desc_base = 64'h0000_0040_0000_0000;
   int unsigned desc_slots = 64;
 
-  // Read fail event: at most one from a job start or stop to the next, never after the
-  // first load_done with the error, and naming a load that expects that error
+  // Read fail event: at most one from one job start to the next, before the first
+  // load_done with the error, and naming the first error response of the job's reads
   bit fail_seen;
   longint unsigned fail_cycle;
   int unsigned fail_index;
   int unsigned fails;
+
+  // Reads of the job as seen on AR and R, descriptor fetches left out
+  localparam int unsigned NoOwner = 32'hFFFF_FFFF;
+  localparam int unsigned DescOwner = 32'hFFFF_FFFE;
+  int unsigned job_ars;
+  longint unsigned last_ar_cycle;
+  int unsigned error_beats;
+  int unsigned error_index;
+  longint unsigned error_cycle;
+  longint unsigned last_error_cycle;
+
+  // The pointer writer takes a beat of the list in eight cycles, one entry a cycle, and
+  // list beats taken before the first error beat hold the return path ahead of it
+  localparam int unsigned PointerBeatCycles = 8;
+  longint unsigned pointer_busy_until;
+  longint unsigned error_wait;
+  protected longint unsigned id_line[int unsigned];
 
   function new(ev_rdma_vif_t vif, virtual ev_axi_if axi, virtual ev_tb_ctrl_if ctrl);
     this.vif = vif;
@@ -525,14 +542,21 @@ class ev_rdma_env;
   endtask
 
   protected task monitor_done();
-    bit fail_clear = 0;
+    bit job_clear = 0;
     forever begin
       @(posedge vif.clk_i);
       #(SampleDelay);
-      // A start or a stop clears the error from the next cycle on
-      if (fail_clear || !vif.rst_ni) fail_seen = 0;
-      fail_clear = vif.job_start || vif.job_stop;
+      // An event in the cycle of a start still belongs to the job before
+      if (job_clear || !vif.rst_ni) begin
+        fail_seen = 0;
+        job_ars = 0;
+        error_beats = 0;
+        pointer_busy_until = 0;
+      end
+      if (!vif.rst_ni) id_line.delete();
+      job_clear = vif.job_start;
       if (!vif.rst_ni) continue;
+      watch_reads();
       if (vif.read_fail_valid) take_fail();
       if (vif.load_done_valid && vif.idle) ev_tb_log::error(name, "load_done while idle");
       if (vif.idle && (mem.outstanding_reads() != 0 || mem.vif.req.ar_valid)) begin
@@ -593,18 +617,73 @@ class ev_rdma_env;
   endtask
 
   function void take_fail();
-    bit expected = 0;
     if (fail_seen) ev_tb_log::error(name, "second read fail event in one job");
     fail_seen  = 1;
     fail_cycle = ctrl.cycle;
     fail_index = vif.read_fail_index;
     fails++;
-    foreach (pending[i]) begin
-      if (pending[i].expect_error && pending[i].expect_error_index == fail_index) expected = 1;
-    end
-    if (!expected) begin
+    if (error_beats == 0) begin
+      ev_tb_log::error(
+          name, $sformatf(
+          "read fail event names %0h, and no read of the job got an error response", fail_index));
+    end else if (fail_index != error_index) begin
       ev_tb_log::error(name, $sformatf(
-                       "read fail event names %0h, which no pending load expects", fail_index));
+                       "read fail event names %0h, the first error response of the job was for %0h",
+                       fail_index,
+                       error_index
+                       ));
+    end
+  endfunction
+
+  // Who a line belongs to: a shard's list index, 0xFFFE for the pointer list, 0xFFFD for
+  // the DELTA new data, or a slot of the descriptor ring (64 at most)
+  function int unsigned line_owner(longint unsigned line);
+    longint unsigned first = line * ev_pkg::AxiBeatBytes;
+    longint unsigned last = first + ev_pkg::AxiBeatBytes - 1;
+    if (first < desc_base + 64 * 64 && last >= desc_base) return DescOwner;
+    if (job == null) return NoOwner;
+    if (first < job.ptr_list_addr + 8 * job.n && last >= job.ptr_list_addr) return 16'hFFFE;
+    if (first < job.delta_addr + job.shard_bytes && last >= job.delta_addr) return 16'hFFFD;
+    foreach (job.entries[index]) begin
+      longint unsigned base = job.shard_addr(index);
+      if (first < base + job.shard_bytes && last >= base) return index;
+    end
+    return NoOwner;
+  endfunction
+
+  // Every burst has an ID of its own while it is out, so a beat's line follows from the
+  // AR of its ID and the beats of that ID before it
+  protected function void watch_reads();
+    if (mem.vif.rsp.r_valid && mem.vif.req.r_ready) begin
+      int unsigned id = mem.vif.rsp.r.id;
+      longint unsigned line = id_line.exists(id) ? id_line[id] : 0;
+      if (!id_line.exists(id)) ev_tb_log::error(name, $sformatf("R beat on ID %0d with no AR", id));
+      id_line[id] = line + 1;
+      if (mem.vif.rsp.r.last) id_line.delete(id);
+      if (mem.vif.rsp.r.resp[1] && line_owner(line) != DescOwner) begin
+        int unsigned owner = line_owner(line);
+        if (owner == NoOwner) begin
+          ev_tb_log::error(name, $sformatf(
+                           "error response for line %0h, outside every region of the job", line));
+        end
+        if (error_beats == 0) begin
+          error_index = owner;
+          error_cycle = ctrl.cycle;
+          error_wait  = pointer_busy_until > ctrl.cycle ? pointer_busy_until - ctrl.cycle : 0;
+        end
+        last_error_cycle = ctrl.cycle;
+        error_beats++;
+      end else if (line_owner(line) == 16'hFFFE) begin
+        if (pointer_busy_until < ctrl.cycle) pointer_busy_until = ctrl.cycle;
+        pointer_busy_until += PointerBeatCycles;
+      end
+    end
+    if (mem.vif.req.ar_valid && mem.vif.rsp.ar_ready) begin
+      id_line[mem.vif.req.ar.id] = mem.vif.req.ar.addr / ev_pkg::AxiBeatBytes;
+      if (line_owner(mem.vif.req.ar.addr / ev_pkg::AxiBeatBytes) != DescOwner) begin
+        job_ars++;
+        last_ar_cycle = ctrl.cycle;
+      end
     end
   endfunction
 

@@ -1,4 +1,5 @@
-// Halt: ev_seq's stop level ends a job's reads long before its stop pulse
+// Halt: ev_seq's stop level ends a job's reads long before its stop pulse, and an error
+// response for a load it cancelled still gives the job's read fail event
 
 class ev_rdma_halt;
 
@@ -11,6 +12,9 @@ class ev_rdma_halt;
   // and with ARREADY always high the last of them at most two cycles later
   localparam int unsigned LateArLimit = 2;
   localparam int unsigned LateCycleLimit = 2;
+
+  // Event after the error beat, as in the read_fail test
+  localparam int unsigned FailLimit = 8;
 
   bit watching;
   longint unsigned halt_cycle;
@@ -93,7 +97,8 @@ class ev_rdma_halt;
 
   // A long load in flight, the halt held for many cycles with a command accepted during
   // it, then the stop. Kind 0 has two long loads, kind 1 a pointer list ahead of one and
-  // kind 2 the DELTA new data ahead of one.
+  // kind 2 the DELTA new data ahead of one. With far memory a read of the first load in
+  // flight at the halt returns an error (a row of shard position 1, or the pointer list).
   task halted_job(int unsigned round);
     int unsigned kind = round % 3;
     bit far = (round / 2) % 2 == 0;
@@ -104,6 +109,8 @@ class ev_rdma_halt;
     int unsigned halt_cycles = $urandom_range(2000, 1200);
     int unsigned desc_before;
     ev_dma_job job = env.make_job(MaxRows, 4, shard_bytes, round >= 4, 0, 0);
+    int unsigned fails = env.fails;
+    int unsigned bad_index = kind == 1 ? 16'hFFFE : job.list_index(1);
     ev_rdma_load late;
     load_cmd_t cmd;
     if (far) env.mem.set_far();
@@ -111,6 +118,12 @@ class ev_rdma_halt;
     env.mem.set_backpressure(ready);
     env.spad.ready_percent = ready;
     env.start_job(job);
+    if (far && kind == 1) begin
+      env.mem.add_error_range(job.ptr_list_addr + 8 * (3 * round % job.n), 8, 1, 0,
+                              ev_pkg::AxiRespDecerr);
+    end else if (far) begin
+      env.mem.add_error_range(job.shard_addr(bad_index), SymBytes, 1, 0, ev_pkg::AxiRespSlverr);
+    end
 
     case (kind)
       0: begin
@@ -168,7 +181,14 @@ class ev_rdma_halt;
     // Every beat still returns and is taken, and nothing of the job is issued after it
     env.wait_idle();
     env.wait_loads();
+    env.mem.clear_error_ranges();
     watching = 0;
+    if (far) check_event(round, fails, bad_index);
+    else if (env.fails != fails) begin
+      ev_tb_log::error(
+          name, $sformatf(
+          "round %0d: %0d read fail events with no error response", round, env.fails - fails));
+    end
     if (late_ars > LateArLimit) begin
       ev_tb_log::error(name, $sformatf(
                        "round %0d: %0d ARs of the job after the halt rose, limit %0d",
@@ -196,6 +216,37 @@ class ev_rdma_halt;
     env.wait_loads();
     env.wait_idle();
   endtask
+
+  // The error beat came after the halt rose, and gave exactly one event in time
+  function void check_event(int unsigned round, int unsigned fails, int unsigned index);
+    longint unsigned delay = env.fail_cycle - env.error_cycle;
+    if (env.error_beats == 0 || env.error_cycle <= halt_cycle) begin
+      ev_tb_log::error(
+          name, $sformatf(
+          "round %0d: no error beat after the halt rose (%0d error beats)", round, env.error_beats
+          ));
+    end else if (env.fails != fails + 1) begin
+      ev_tb_log::error(name, $sformatf(
+                       "round %0d: %0d read fail events for a load cancelled by the halt, expected one",
+                       round,
+                       env.fails - fails
+                       ));
+    end else if (env.fail_index != index) begin
+      ev_tb_log::error(name, $sformatf(
+                       "round %0d: event names %0h, expected %0h", round, env.fail_index, index));
+    end else begin
+      $display("halt: round %0d: error beat %0d cycles after the halt rose, event %0d cycles later",
+               round, env.error_cycle - halt_cycle, delay);
+      if (env.fail_cycle < env.error_cycle || delay > FailLimit + env.error_wait) begin
+        ev_tb_log::error(name, $sformatf(
+                         "round %0d: event %0d cycles after the error beat, limit %0d",
+                         round,
+                         delay,
+                         FailLimit + env.error_wait
+                         ));
+      end
+    end
+  endfunction
 
   task load_pointers();
     env.table_loaded = 0;
