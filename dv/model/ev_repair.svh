@@ -15,6 +15,8 @@ class ev_repair_result;
   ev_solve_status_e solve_status;
   bit bad[];
   int located[$];
+  // Tile in which each position joined the bad set (0 for an erasure), -1 if never
+  int joined_tile[];
   int solves;
   int solve_limit;
   int most_tile_solves;
@@ -61,7 +63,7 @@ class ev_repair;
 
   // Solve one column against the current bad set and merge what it locates
   protected function ev_solve_status_e solve_column(ev_vec_t column, ref bit bad[],
-                                                    input ev_repair_result result);
+                                                    input ev_repair_result result, input int tile);
     ev_solve_result solved;
     int fresh = 0;
 
@@ -74,6 +76,7 @@ class ev_repair;
       if (!bad[solved.positions[i]]) begin
         bad[solved.positions[i]] = 1;
         result.located.push_back(solved.positions[i]);
+        result.joined_tile[solved.positions[i]] = tile;
         fresh++;
       end
     end
@@ -99,6 +102,8 @@ class ev_repair;
     result.solve_butterflies = 0;
     bad = erased_in;
     result.bad = bad;
+    result.joined_tile = new[bad.size()];
+    foreach (bad[i]) result.joined_tile[i] = bad[i] ? 0 : -1;
 
     // Descriptor checks
     erasures = count_of(bad);
@@ -134,7 +139,7 @@ class ev_repair;
           result.bad = bad;
           return result;
         end
-        result.solve_status = solve_column(code.column_of(shards, failing), bad, result);
+        result.solve_status = solve_column(code.column_of(shards, failing), bad, result, tile);
         tile_solves++;
         if (tile_solves > result.most_tile_solves) result.most_tile_solves = tile_solves;
         result.bad = bad;

@@ -25,6 +25,14 @@ class ev_job_expect;
   // Leading columns whose codewords the stripe check reads back, all when negative
   int codeword_columns = -1;
 
+  // Decode tile width, and the tile whose check failed (-1 when none did)
+  int tile_columns;
+  int failed_tile = -1;
+
+  // Columns first to last - 1 of each output shard carry expected bytes, by list index
+  int first_column[];
+  int last_column[];
+
   // Status array bytes in list order, written only when the job has STATUS_EN
   byte unsigned status_bytes[];
 

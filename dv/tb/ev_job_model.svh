@@ -135,6 +135,8 @@ class ev_job_model;
     prediction.data_written = 0;
     prediction.unlocated = 0;
     prediction.output_shard = new[job.n];
+    prediction.first_column = new[job.n];
+    prediction.last_column = new[job.n];
     if (read_list) prediction.may_read(job.ptr_list_addr, 8 * job.n);
   endfunction
 
@@ -176,6 +178,8 @@ class ev_job_model;
     prediction.data_written = 0;
     prediction.unlocated = 0;
     prediction.output_shard = new[job.n];
+    prediction.first_column = new[job.n];
+    prediction.last_column = new[job.n];
     prediction.may_read(job.ptr_list_addr, 8 * job.n);
     fft.reset_counts();
 
@@ -205,13 +209,16 @@ class ev_job_model;
     end
   endfunction
 
+  // Columns first to columns - 1 of one output shard, to its end when columns is negative
   protected function void expect_shard(ev_job job, const ref bit [63:0] addr[],
                                        const ref ev_stripe_t shards, input int unsigned list_index,
-                                       input int columns = -1);
+                                       input int columns = -1, input int first = 0);
     int unsigned position = job.position_of(list_index);
     int unsigned last = (columns < 0) ? shard_symbols(job) : columns;
-    if (last == 0) return;
-    for (int unsigned p = 0; p < last; p++) begin
+    job.prediction.first_column[list_index] = first;
+    job.prediction.last_column[list_index]  = (int'(last) > first) ? last : first;
+    if (int'(last) <= first) return;
+    for (int unsigned p = first; p < last; p++) begin
       if (symbol_bytes() == 2) begin
         job.prediction.expect_symbol(addr[list_index] + 2 * p, shards[position][p][15:0]);
       end else begin
@@ -307,10 +314,12 @@ class ev_job_model;
       load_stripe(job, code, addr, load, shards);
       first_failed = recover_columns(code, shards, erased_position);
     end
+    job.prediction.tile_columns = tile_width;
     if (first_failed >= 0) begin
       columns = first_failed / int'(tile_width) * int'(tile_width);
       job.prediction.status = ev_pkg::CplFailed;
       job.prediction.codeword_columns = columns;
+      job.prediction.failed_tile = first_failed / int'(tile_width);
     end
     foreach (erased[i]) begin
       if (erased[i]) begin
@@ -373,19 +382,29 @@ class ev_job_model;
     load_stripe(job, code, addr, load, shards);
     result = repair.repair(shards, erased_position, job.solve_limit);
     failed = result.status != EV_REPAIR_OK;
+    job.prediction.tile_columns = tile_width;
     if (failed) begin
       job.prediction.status = ev_pkg::CplFailed;
       columns = result.tiles_written * tile_width;
       if (columns > int'(shard_symbols(job))) columns = shard_symbols(job);
       job.prediction.codeword_columns = columns;
+      job.prediction.failed_tile = result.failed_tile;
     end
     job.prediction.bad_count = 16'(ev_repair::count_of(result.bad));
     job.prediction.solves = 8'(result.solves);
+
+    // A shard is written from the tile in which it joined B, and a failed stripe
+    // leaves its failing tile and every later one unwritten. In the tiles before
+    // it joined, a located shard holds its own value and is not written.
+    job.prediction.data_written = 0;
     for (int unsigned i = 0; i < job.n; i++) begin
       int unsigned position = job.position_of(i);
       if (result.bad[position]) begin
-        // A failed stripe leaves its failing tile and every later one unwritten
-        expect_shard(job, addr, shards, i, columns);
+        int first = result.joined_tile[position] * int'(tile_width);
+        int last = failed ? columns : int'(shard_symbols(job));
+        if (first > last) first = last;
+        expect_shard(job, addr, shards, i, last, first);
+        if (first < last) job.prediction.data_written = 1;
         job.prediction.output_shard[i] = 1;
         if (failed) job.prediction.status_bytes[i] = ev_pkg::ShardUnrecovered;
         else if (erased[i]) job.prediction.status_bytes[i] = ev_pkg::ShardErased;
@@ -394,37 +413,7 @@ class ev_job_model;
         job.prediction.mark_data(addr[i], job.shard_bytes);
       end
     end
-
-    // A tile is written only when B holds a shard by then. Without erasures, a
-    // failed stripe wrote something only if a tile before the failing one located a
-    // shard, and the model's result does not say which tile located each one.
-    job.prediction.data_written = 0;
-    if (result.tiles_written != 0 && ev_repair::count_of(erased) != 0) begin
-      job.prediction.data_written = 1;
-    end else if (result.tiles_written != 0 && result.located.size() != 0) begin
-      job.prediction.data_written = !failed ||
-          locates_in(job, code, addr, load, erased_position, columns);
-    end
     mark_inputs(job, addr, load);
-  endfunction
-
-  // Whether a REPAIR over the given leading columns alone locates a shard. These
-  // are whole tiles that passed in the full run, so this run takes the same steps
-  // there. Its butterflies are left out of the job's count.
-  protected function bit locates_in(ev_job job, ev_code code, const ref bit [63:0] addr[],
-                                    input bit load[], input bit erased_position[],
-                                    input int columns);
-    ev_stripe_t shards;
-    ev_repair repair = new(code, int'(decode_tile_width(job)));
-    ev_repair_result result;
-    longint unsigned butterflies = fft.butterflies;
-    longint unsigned xor_butterflies = fft.xor_butterflies;
-    load_stripe(job, code, addr, load, shards);
-    foreach (shards[i]) shards[i] = new[columns] (shards[i]);
-    result = repair.repair(shards, erased_position, job.solve_limit);
-    fft.butterflies = butterflies;
-    fft.xor_butterflies = xor_butterflies;
-    return result.located.size() != 0;
   endfunction
 
   // Codeword check of a stripe as it stands in memory, independent of the

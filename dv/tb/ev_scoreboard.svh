@@ -52,9 +52,6 @@ class ev_scoreboard extends ev_mem_listener;
   protected ev_strb_t strobed_ok[ev_job][longint unsigned];
   protected ev_strb_t strobed_refused[ev_job][longint unsigned];
 
-  // Output bytes of a REPAIR that it may leave unwritten, by line
-  protected ev_strb_t optional_bytes[ev_job][longint unsigned];
-
   // Bytes each job wrote outside its output bytes and status array
   protected longint unsigned outside_bytes[ev_job];
 
@@ -93,44 +90,6 @@ class ev_scoreboard extends ev_mem_listener;
   function void submitted(ev_job job);
     pending[job.queue].push_back(job);
     writes.add_job(job);
-    note_repair_rows(job);
-  endfunction
-
-  // REPAIR writes the rows of B tile by tile, so a shard that it locates is written
-  // from the tile in which it joined B. That is no later than the tile of the first
-  // column in which the model's output differs from the shard as submitted, and the
-  // bytes before that tile may stay unwritten.
-  protected function void note_repair_rows(ev_job job);
-    ev_job_expect prediction = job.prediction;
-    longint unsigned tile_bytes;
-    if (prediction == null || job.opcode != ev_pkg::OpRepair) return;
-    tile_bytes = longint'(model.decode_tile_width(job)) * model.symbol_bytes();
-    foreach (prediction.output_shard[i]) begin
-      longint unsigned changed = job.shard_bytes;
-      if (!prediction.output_shard[i]) continue;
-      if (i < prediction.erased.size() && prediction.erased[i]) continue;
-      for (longint unsigned offset = 0; offset < job.shard_bytes; offset++) begin
-        longint unsigned addr = job.shard_addr[i] + offset;
-        longint unsigned line = addr >> 6;
-        if (prediction.out_mask.exists(
-                line
-            ) && prediction.out_mask[line][addr%64] &&
-                prediction.out_data[line][(addr%64)*8+:8] != mem.read_byte(
-                addr
-            )) begin
-          changed = offset;
-          break;
-        end
-      end
-      for (longint unsigned offset = 0; offset < changed / tile_bytes * tile_bytes; offset++) begin
-        longint unsigned addr = job.shard_addr[i] + offset;
-        ev_strb_t mask = ev_strb_t'(1) << (addr % 64);
-        if (optional_bytes.exists(job) && optional_bytes[job].exists(addr >> 6)) begin
-          mask |= optional_bytes[job][addr>>6];
-        end
-        optional_bytes[job][addr>>6] = mask;
-      end
-    end
   endfunction
 
   // A pending job that software takes back before it ran, replaced by another
@@ -143,7 +102,6 @@ class ev_scoreboard extends ev_mem_listener;
         end
         pending[old_job.queue][i] = new_job;
         writes.add_job(new_job);
-        note_repair_rows(new_job);
         return;
       end
     end
@@ -184,7 +142,6 @@ class ev_scoreboard extends ev_mem_listener;
     repair_shards_written.delete();
     strobed_ok.delete();
     strobed_refused.delete();
-    optional_bytes.delete();
     outside_bytes.delete();
     write_could_run.delete();
     beats_left = 0;
@@ -669,7 +626,6 @@ class ev_scoreboard extends ev_mem_listener;
     if (repair_shards_written.exists(job)) repair_shards_written.delete(job);
     if (strobed_ok.exists(job)) strobed_ok.delete(job);
     if (strobed_refused.exists(job)) strobed_refused.delete(job);
-    if (optional_bytes.exists(job)) optional_bytes.delete(job);
   endfunction
 
   // A stopped job leaves what it wrote: every output byte taken with OKAY still
@@ -971,9 +927,6 @@ class ev_scoreboard extends ev_mem_listener;
     foreach (prediction.out_mask[line]) begin
       ev_line_t stored = mem.get_line(line);
       ev_strb_t needed = prediction.out_mask[line] & ~strobes_of(job, line, 1);
-      if (optional_bytes.exists(job) && optional_bytes[job].exists(line)) begin
-        needed &= ~optional_bytes[job][line];
-      end
       for (int lane = 0; lane < 64; lane++) begin
         if (needed[lane]) begin
           if (unwritten == 0) first_unwritten = (line << 6) + lane;
