@@ -2,6 +2,8 @@
 
 `include "ev_write_check.svh"
 
+typedef class ev_stop_watch;
+
 // Every read must fall in a ring or a live job's inputs, every written byte in a
 // live job's outputs (with the predicted value), its status array or the
 // completion ring. Records are checked as they land, and a stripe reported as
@@ -44,6 +46,9 @@ class ev_scoreboard extends ev_mem_listener;
   // Destination of every write burst, and the burst statistics
   ev_write_check writes;
 
+  // Stops on the bus and the register port, set by the stop watch itself
+  ev_stop_watch stop_watch;
+
   // Shards of each REPAIR that a write burst went to, by list index
   protected bit repair_shards_written[ev_job][int unsigned];
 
@@ -60,6 +65,17 @@ class ev_scoreboard extends ev_mem_listener;
   protected ev_job write_could_run[ev_axi_burst][$];
   protected ev_job beat_owner;
   protected int unsigned beats_left;
+
+  // Write bursts of each job still waiting for their B response, shard bursts and
+  // status-array bursts apart, the job and kind of each such burst, the cycle of
+  // each job's last B of either kind, and the address cycle of the burst in hand
+  protected int unsigned open_shard_writes[ev_job];
+  protected int unsigned open_status_writes[ev_job];
+  protected ev_job open_write_job[ev_axi_burst];
+  protected bit open_write_shard[ev_axi_burst];
+  protected longint unsigned last_shard_b[ev_job];
+  protected longint unsigned last_status_b[ev_job];
+  protected longint unsigned burst_accept_cycle;
 
   function new(ev_axi_mem mem, ev_job_model model, virtual ev_tb_ctrl_if ctrl);
     this.mem = mem;
@@ -144,6 +160,12 @@ class ev_scoreboard extends ev_mem_listener;
     strobed_refused.delete();
     outside_bytes.delete();
     write_could_run.delete();
+    open_shard_writes.delete();
+    open_status_writes.delete();
+    open_write_job.delete();
+    open_write_shard.delete();
+    last_shard_b.delete();
+    last_status_b.delete();
     beats_left = 0;
     writes.on_reset();
   endfunction
@@ -220,6 +242,67 @@ class ev_scoreboard extends ev_mem_listener;
 
   virtual function void burst_completed(bit is_write, ev_axi_burst burst, longint unsigned cycle);
     writes.transfer_done(burst);
+    if (is_write && open_write_job.exists(burst)) begin
+      ev_job job = open_write_job[burst];
+      if (open_write_shard[burst]) begin
+        open_shard_writes[job]--;
+        last_shard_b[job] = cycle;
+      end else begin
+        open_status_writes[job]--;
+        last_status_b[job] = cycle;
+      end
+      open_write_job.delete(burst);
+      open_write_shard.delete(burst);
+    end
+  endfunction
+
+  // Every data write has its B response before the status array is written, and
+  // the status array its own before the record. The memory reports a burst once
+  // its W beats are in, so the B responses are held against the cycle its address
+  // was taken, and a B in that same cycle is too late, because the address valid
+  // was up before it.
+  protected function void note_write_order(ev_axi_burst burst, ev_job job, bit to_shard);
+    if (!open_shard_writes.exists(job)) open_shard_writes[job] = 0;
+    if (!open_status_writes.exists(job)) open_status_writes[job] = 0;
+    if (!to_shard && (open_shard_writes[job] != 0 || (last_shard_b.exists(
+            job
+        ) && last_shard_b[job] >= burst.accept_cycle))) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s status array burst at 0x%0h taken at cycle %0d before the B response of every shard write (%0d still open)",
+                       job.describe(),
+                       burst.ax.addr,
+                       burst.accept_cycle,
+                       open_shard_writes[job]
+                       ));
+    end
+    if (to_shard) open_shard_writes[job]++;
+    else open_status_writes[job]++;
+    open_write_job[burst]   = job;
+    open_write_shard[burst] = to_shard;
+  endfunction
+
+  // The record burst in hand is the one whose beat reported the record
+  protected function void check_record_order(ev_job job);
+    int unsigned shard_open = open_shard_writes.exists(job) ? open_shard_writes[job] : 0;
+    int unsigned status_open = open_status_writes.exists(job) ? open_status_writes[job] : 0;
+    bit late_b = (last_shard_b.exists(
+        job
+    ) && last_shard_b[job] >= burst_accept_cycle) || (last_status_b.exists(
+        job
+    ) && last_status_b[job] >= burst_accept_cycle);
+    if (shard_open + status_open != 0 || late_b) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s record burst taken at cycle %0d before the B response of every write of the job (%0d shard and %0d status-array bursts still open)",
+                       job.describe(),
+                       burst_accept_cycle,
+                       shard_open,
+                       status_open
+                       ));
+    end
+    if (open_shard_writes.exists(job)) open_shard_writes.delete(job);
+    if (open_status_writes.exists(job)) open_status_writes.delete(job);
+    if (last_shard_b.exists(job)) last_shard_b.delete(job);
+    if (last_status_b.exists(job)) last_status_b.delete(job);
   endfunction
 
   // The memory reports a burst whole, then each of its beats, so the owner found
@@ -239,6 +322,8 @@ class ev_scoreboard extends ev_mem_listener;
     note_repair_burst(burst, beats, jobs);
     beat_owner = burst_owner(burst, beats, jobs, candidates, to_shard);
     beats_left = beats.size();
+    burst_accept_cycle = burst.accept_cycle;
+    if (beat_owner != null) note_write_order(burst, beat_owner, to_shard);
     if (beat_owner != null && to_shard) begin
       beat_owner.shard_write_issued = 1;
       beat_owner.started = 1;
@@ -513,6 +598,7 @@ class ev_scoreboard extends ev_mem_listener;
     job.seen_status = ev_pkg::cpl_status_e'(record.status);
     job.done = 1;
     completed.push_back(job);
+    check_record_order(job);
     check_record(job, record);
   endfunction
 
@@ -881,14 +967,100 @@ class ev_scoreboard extends ev_mem_listener;
     end
   endfunction
 
+  // A FAILED job whose write-out of the tiles that passed was cut short by an abort
+  // or an error response that the stop watch saw while the job ran
+  protected function bit drain_cut(ev_job job);
+    return job.seen_status == ev_pkg::CplFailed && stop_watch != null &&
+        stop_watch.stopped_running(job);
+  endfunction
+
+  // Whether every byte of column p of an output shard was taken with OKAY
+  protected function bit column_written(ev_job job, int unsigned list_index, int unsigned p);
+    int unsigned bytes = model.symbol_bytes();
+    for (int unsigned b = 0; b < bytes; b++) begin
+      longint unsigned addr = job.shard_addr[list_index] + bytes * p + b;
+      ev_strb_t strobes = strobes_of(job, addr >> 6, 1);
+      if (!strobes[addr%64]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Leading columns in which every output shard holds its expected value as far as
+  // the strobes go: the columns before a shard's first expected one are its own
+  protected function int written_columns(ev_job job);
+    ev_job_expect prediction = job.prediction;
+    int columns = prediction.codeword_columns;
+    if (columns < 0) columns = model.shard_symbols(job);
+    foreach (prediction.first_column[i]) begin
+      if (!prediction.output_shard[i]) continue;
+      for (
+          int p = prediction.first_column[i]; p < prediction.last_column[i] && p < columns; p++
+      ) begin
+        if (!column_written(job, i, p)) begin
+          columns = p;
+          break;
+        end
+      end
+    end
+    return columns;
+  endfunction
+
+  // Where the unwritten output bytes sit, shard by shard in columns, for the report
+  protected function void report_unwritten(ev_job job, longint unsigned unwritten,
+                                           longint unsigned first_unwritten);
+    ev_job_expect prediction = job.prediction;
+    int unsigned shards = 0;
+    string tile_text = (prediction.failed_tile >= 0) ? $sformatf(
+        ", its check failed in tile %0d", prediction.failed_tile
+    ) : "";
+    ev_tb_log::error(name, $sformatf(
+                     "%s %s never wrote %0d of its output bytes, the first at 0x%0h (tiles of %0d columns%s)",
+                     job.describe(),
+                     job.seen_status.name(),
+                     unwritten,
+                     first_unwritten,
+                     prediction.tile_columns,
+                     tile_text
+                     ));
+    foreach (prediction.first_column[i]) begin
+      int first_gap = -1;
+      int last_gap = -1;
+      int gaps = 0;
+      if (!prediction.output_shard[i]) continue;
+      for (int p = prediction.first_column[i]; p < prediction.last_column[i]; p++) begin
+        if (column_written(job, i, p)) continue;
+        if (first_gap < 0) first_gap = p;
+        last_gap = p;
+        gaps++;
+      end
+      if (gaps == 0) continue;
+      if (shards++ == 4) break;
+      ev_tb_log::info(name, $sformatf(
+                      "%s shard %0d: %0d of columns %0d to %0d unwritten, from %0d to %0d",
+                      job.describe(),
+                      i,
+                      gaps,
+                      prediction.first_column[i],
+                      prediction.last_column[i] - 1,
+                      first_gap,
+                      last_gap
+                      ));
+    end
+  endfunction
+
   // A job that ran to its end: record fields, every output byte in memory,
-  // the status array, and the codeword check
+  // the status array, and the codeword check. A FAILED job has written every
+  // column of the tiles before its failing one and nothing from that tile on. If an
+  // abort or an error response cut that write-out short, it keeps what it wrote,
+  // and only the leading columns written in full are read back as codewords.
   protected function void check_finished(ev_job job, ev_pkg::cpl_t record);
     ev_job_expect prediction = job.prediction;
     string who = job.describe();
     int unsigned missing = 0;
     longint unsigned unwritten = 0;
     longint unsigned first_unwritten = 0;
+    bit cut = drain_cut(job);
+    int codeword_columns = prediction.codeword_columns;
 
     if (record.error_index != ErrorIndexNone) begin
       ev_tb_log::error(name, $sformatf(
@@ -913,7 +1085,8 @@ class ev_scoreboard extends ev_mem_listener;
                        ));
     end
     if (prediction.check_data_written &&
-        record.flags[RecordDataWrittenBit] != prediction.data_written) begin
+        record.flags[RecordDataWrittenBit] != prediction.data_written &&
+        !(cut && !record.flags[RecordDataWrittenBit])) begin
       ev_tb_log::error(name, $sformatf(
                        "%s DATA_WRITTEN %0d, expected %0d",
                        who,
@@ -924,28 +1097,31 @@ class ev_scoreboard extends ev_mem_listener;
 
     // Every output byte must have come in a strobed beat of the job that memory
     // took, and be in memory now
-    foreach (prediction.out_mask[line]) begin
-      ev_line_t stored = mem.get_line(line);
-      ev_strb_t needed = prediction.out_mask[line] & ~strobes_of(job, line, 1);
-      for (int lane = 0; lane < 64; lane++) begin
-        if (needed[lane]) begin
-          if (unwritten == 0) first_unwritten = (line << 6) + lane;
-          unwritten++;
-        end
-        if (prediction.out_mask[line][lane]) begin
-          checked_bytes++;
-          if (stored[lane*8+:8] != prediction.out_data[line][lane*8+:8]) missing++;
+    if (cut) begin
+      codeword_columns = written_columns(job);
+      ev_tb_log::info(name, $sformatf(
+                      "%s FAILED with its write-out cut by a stop, %0d leading columns written in full",
+                      who,
+                      codeword_columns
+                      ));
+      check_kept_bytes(job);
+    end else begin
+      foreach (prediction.out_mask[line]) begin
+        ev_line_t stored = mem.get_line(line);
+        ev_strb_t needed = prediction.out_mask[line] & ~strobes_of(job, line, 1);
+        for (int lane = 0; lane < 64; lane++) begin
+          if (needed[lane]) begin
+            if (unwritten == 0) first_unwritten = (line << 6) + lane;
+            unwritten++;
+          end
+          if (prediction.out_mask[line][lane]) begin
+            checked_bytes++;
+            if (stored[lane*8+:8] != prediction.out_data[line][lane*8+:8]) missing++;
+          end
         end
       end
     end
-    if (unwritten != 0) begin
-      ev_tb_log::error(name, $sformatf(
-                       "%s never wrote %0d of its output bytes, the first at 0x%0h",
-                       who,
-                       unwritten,
-                       first_unwritten
-                       ));
-    end
+    if (unwritten != 0) report_unwritten(job, unwritten, first_unwritten);
     if (missing != 0) begin
       ev_tb_log::error(name, $sformatf(
                        "%s left %0d output bytes different from the model", who, missing));
@@ -955,7 +1131,13 @@ class ev_scoreboard extends ev_mem_listener;
     if (job.status_enabled() && prediction.check_status_array) begin
       for (int unsigned i = 0; i < job.n; i++) begin
         byte unsigned code = mem.read_byte(job.status_addr + i);
-        if (code != prediction.status_bytes[i]) begin
+        // A shard whose own transfer failed in a cut drain may carry its error code
+        bit error_code = cut && ((code == ev_pkg::ShardWriteError && error_range_hits(
+            job.shard_addr[i], job.shard_bytes, 1
+        )) || (code == ev_pkg::ShardReadError && error_range_hits(
+            job.shard_addr[i], job.shard_bytes, 0
+        )));
+        if (code != prediction.status_bytes[i] && !error_code) begin
           ev_tb_log::error(
               name, $sformatf(
               "%s status byte %0d is %0d, expected %0d", who, i, code, prediction.status_bytes[i]));
@@ -970,7 +1152,7 @@ class ev_scoreboard extends ev_mem_listener;
     if (codeword_check && job.shard_write_issued &&
         job.seen_status inside {ev_pkg::CplOk, ev_pkg::CplFailed}) begin
       int first_bad;
-      int unsigned bad = model.count_bad_columns(job, first_bad, prediction.codeword_columns);
+      int unsigned bad = model.count_bad_columns(job, first_bad, codeword_columns);
       stripes_checked++;
       if (bad != 0) begin
         ev_tb_log::error(

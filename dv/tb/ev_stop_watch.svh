@@ -80,10 +80,11 @@ class ev_stop_watch;
 
   function new(virtual ev_axi_if axi, virtual ev_axil_if lite, virtual ev_tb_ctrl_if ctrl,
                ev_scoreboard sb);
-    this.axi  = axi;
+    this.axi = axi;
     this.lite = lite;
     this.ctrl = ctrl;
-    this.sb   = sb;
+    this.sb = sb;
+    sb.stop_watch = this;
   endfunction
 
   task run();
@@ -116,6 +117,12 @@ class ev_stop_watch;
     if (finished.exists(job)) return finished[job];
     if (watched.exists(job)) return watched[job];
     return null;
+  endfunction
+
+  // An error response on the job's data, or an abort of its queue while it ran
+  function bit stopped_running(ev_job job);
+    ev_stop_record state = result(job);
+    return state != null && (state.has_error || (state.has_abort && state.abort_running));
   endfunction
 
   // Line ownership
@@ -413,8 +420,10 @@ class ev_stop_watch;
     int unsigned errors = 0;
     int unsigned aborts = 0;
     int unsigned after = 0;
+    int unsigned failed = 0;
     foreach (finished[job]) begin
       ev_stop_record state = finished[job];
+      if (job.seen_status == ev_pkg::CplFailed && stopped_running(job)) failed++;
       if (state.has_error) begin
         errors++;
         after += state.error_after;
@@ -426,10 +435,11 @@ class ev_stop_watch;
     end
     if (errors + aborts != 0) begin
       ev_tb_log::info(name, $sformatf(
-                      "%0d jobs stopped by an error response and %0d by an abort, %0d bursts started after a stop",
+                      "%0d jobs stopped by an error response and %0d by an abort, %0d bursts started after a stop, %0d of the jobs FAILED",
                       errors,
                       aborts,
-                      after
+                      after,
+                      failed
                       ));
     end
     foreach (watched[job]) begin
