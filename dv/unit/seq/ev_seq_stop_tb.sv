@@ -1,5 +1,5 @@
 // ev_seq stops among behavioural neighbours: the stop around the end of a solve, and the
-// write-out drain of a RECOVER that fails its check
+// write-out drain of a RECOVER or REPAIR that fails its check
 `timescale 1ns / 1ps
 
 `include "ev_typedef.svh"
@@ -34,6 +34,7 @@ module ev_seq_stop_tb;
   localparam int WriteFailIndex = ErasedIndex;
 
   localparam logic [3:0] StStop = 4'd6;
+  localparam logic [3:0] StDrain = 4'd7;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -229,38 +230,52 @@ module ev_seq_stop_tb;
           first_col: '0
       };
 
-  // ev_rdma: every load held LoadHold cycles before its handshake, and done a fixed time
-  // after it, in order. The halt and the stop pulse cancel what is still queued, a load
-  // taken in that cycle included, but a done given in the first cycle of the halt counts.
+  // ev_rdma: every load held LoadHold cycles before its handshake, and done load_latency
+  // cycles after it, in order. The halt and the stop pulse cancel what is still queued, a
+  // load taken in that cycle included, but a done given in the first cycle of the halt
+  // counts. A cancelled load gives no done and leaves read_tail cycles after its cancel,
+  // once its reads in flight would have returned, so ev_rdma stays busy meanwhile.
+  typedef struct {
+    logic [7:0] tag;
+    int due;
+    bit cancelled;
+  } load_entry_t;
+
+  int load_latency = LoadLatency;
+  int read_tail = 0;
   logic load_ready;
   logic rdma_idle;
   int load_wait;
-  logic [7:0] load_tags[$];
-  int load_due[$];
+  load_entry_t loads[$];
   assign load_ready = rst_ni && load_valid && (load_wait >= LoadHold);
-  assign rdma_idle  = (load_due.size() == 0);
+  assign rdma_idle  = (loads.size() == 0);
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_wait <= 0;
       load_done_valid <= 1'b0;
       load_done <= '0;
-      load_tags.delete();
-      load_due.delete();
+      loads.delete();
     end else begin
       load_wait <= (load_valid && !load_ready) ? load_wait + 1 : 0;
       load_done_valid <= 1'b0;
       if (load_valid && load_ready) begin
-        load_tags.push_back(load_cmd.tag);
-        load_due.push_back(cycle + LoadLatency);
+        loads.push_back('{tag: load_cmd.tag, due: cycle + load_latency, cancelled: 1'b0});
       end
       if (job_halt || job_stop) begin
-        load_due.delete();
-        load_tags.delete();
-      end else if (load_due.size() != 0 && load_due[0] <= cycle) begin
+        foreach (loads[i]) begin
+          if (!loads[i].cancelled) begin
+            loads[i].cancelled = 1'b1;
+            loads[i].due = cycle + read_tail;
+          end
+        end
+      end
+      while (loads.size() != 0 && loads[0].cancelled && loads[0].due <= cycle) begin
+        void'(loads.pop_front());
+      end
+      if (loads.size() != 0 && !loads[0].cancelled && loads[0].due <= cycle) begin
         load_done_valid <= 1'b1;
-        load_done <= '{tag: load_tags[0], all_zero: 1'b0, error: 1'b0, error_index: '0};
-        void'(load_due.pop_front());
-        void'(load_tags.pop_front());
+        load_done <= '{tag: loads[0].tag, all_zero: 1'b0, error: 1'b0, error_index: '0};
+        void'(loads.pop_front());
       end
     end
   end
@@ -362,6 +377,7 @@ module ev_seq_stop_tb;
     bit in_halt;
     int due;
     bit cancelled;
+    bit error;
     int done;
   } write_entry_t;
 
@@ -425,6 +441,7 @@ module ev_seq_stop_tb;
         entry.in_halt = job_halt;
         entry.due = (write_cmd.kind == ev_pkg::WriteStatus) ? NoCycle : cycle + write_latency;
         entry.cancelled = 0;
+        entry.error = 0;
         entry.done = NoCycle;
         writes.push_back(entry);
       end
@@ -460,12 +477,28 @@ module ev_seq_stop_tb;
         end
       end
 
+      // Error response on the oldest data command
+      if (write_head < writes.size() && writes[write_head].cmd.kind != ev_pkg::WriteStatus &&
+          !writes[write_head].cancelled) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (inject_kind[slot] == InjWriteDone && inject_due(slot)) begin
+            writes[write_head].due = cycle;
+            writes[write_head].error = 1'b1;
+            injected_at[slot] = cycle + 1;
+          end
+        end
+      end
+
       // Done or leave of the oldest command
       if (write_head < writes.size() && writes[write_head].due != NoCycle &&
           writes[write_head].due <= cycle) begin
         if (!writes[write_head].cancelled) begin
           write_done_valid <= 1'b1;
-          write_done <= '{tag: writes[write_head].cmd.tag, error: 1'b0, error_index: '0};
+          write_done <= '{
+              tag: writes[write_head].cmd.tag,
+              error: writes[write_head].error,
+              error_index: writes[write_head].error ? ev_pkg::ShardIndexWidth'(WriteFailIndex) : '0
+          };
           writes[write_head].done = cycle + 1;
           done_now = 1;
         end
@@ -475,24 +508,32 @@ module ev_seq_stop_tb;
     end
   end
 
-  // Injected events, each first seen in cycle inject_at. A write fail event waits for a
-  // data command in ev_wdma, and a read fail event with read_fail_needs_load for a load in
-  // ev_rdma, since those units report an error only on a response.
+  // Injected events, up to two per run, each first seen in cycle inject_at. ev_rdma and
+  // ev_wdma report an error only on a response, so a read fail event waits for a load in
+  // ev_rdma, cancelled or not, and a shard-write error for a data command in ev_wdma. A
+  // job gives at most one read fail event. A write done with error ends the oldest data
+  // command early.
   typedef enum int {
     InjNone,
     InjAbort,
     InjReadFail,
-    InjWriteFail
+    InjWriteFail,
+    InjWriteDone
   } inject_e;
 
-  inject_e inject_kind = InjNone;
-  int inject_at = NoCycle;
-  int injected_at;
-  bit read_fail_needs_load = 1'b0;
+  inject_e inject_kind[2] = '{InjNone, InjNone};
+  int inject_at[2] = '{NoCycle, NoCycle};
+  int injected_at[2];
+  bit read_failed;
+
+  function automatic bit inject_due(int slot);
+    return inject_at[slot] != NoCycle && cycle + 1 >= inject_at[slot] &&
+        injected_at[slot] == NoCycle;
+  endfunction
 
   function automatic bit data_write_held();
     for (int i = write_head; i < writes.size(); i++) begin
-      if (writes[i].cmd.kind != ev_pkg::WriteStatus && !writes[i].cancelled) return 1;
+      if (writes[i].cmd.kind != ev_pkg::WriteStatus) return 1;
     end
     return 0;
   endfunction
@@ -502,30 +543,33 @@ module ev_seq_stop_tb;
       abort_inject <= 1'b0;
       read_fail_valid <= 1'b0;
       write_fail_valid <= 1'b0;
-      injected_at = NoCycle;
+      read_failed = 1'b0;
+      injected_at = '{NoCycle, NoCycle};
     end else begin
-      bit due;
-      due = inject_at != NoCycle && cycle + 1 >= inject_at && injected_at == NoCycle;
       read_fail_valid  <= 1'b0;
       write_fail_valid <= 1'b0;
-      case (inject_kind)
-        InjAbort:
-        if (due) begin
-          abort_inject <= 1'b1;
-          injected_at = cycle + 1;
-        end
-        InjReadFail:
-        if (due && (!read_fail_needs_load || load_due.size() != 0)) begin
-          read_fail_valid <= 1'b1;
-          injected_at = cycle + 1;
-        end
-        InjWriteFail:
-        if (due && data_write_held()) begin
-          write_fail_valid <= 1'b1;
-          injected_at = cycle + 1;
-        end
-        default: ;
-      endcase
+      if (job_start) read_failed = 1'b0;
+      for (int slot = 0; slot < 2; slot++) begin
+        case (inject_kind[slot])
+          InjAbort:
+          if (inject_due(slot)) begin
+            abort_inject <= 1'b1;
+            injected_at[slot] = cycle + 1;
+          end
+          InjReadFail:
+          if (inject_due(slot) && loads.size() != 0 && !read_failed) begin
+            read_fail_valid <= 1'b1;
+            read_failed = 1'b1;
+            injected_at[slot] = cycle + 1;
+          end
+          InjWriteFail:
+          if (inject_due(slot) && data_write_held()) begin
+            write_fail_valid <= 1'b1;
+            injected_at[slot] = cycle + 1;
+          end
+          default: ;
+        endcase
+      end
     end
   end
 
@@ -541,6 +585,9 @@ module ev_seq_stop_tb;
     int write_halt_last;
     int write_halt_rises;
     int write_stops;
+    int write_stop_at;
+    int drain_last;
+    int rdma_last;
     int mismatches;
     int mismatch_first;
     int new_offers;
@@ -567,6 +614,9 @@ module ev_seq_stop_tb;
         stop_at: NoCycle,
         write_halt_first: NoCycle,
         write_halt_last: NoCycle,
+        write_stop_at: NoCycle,
+        drain_last: NoCycle,
+        rdma_last: NoCycle,
         mismatch_first: NoCycle,
         new_offer_first: NoCycle,
         status_offer_at: NoCycle,
@@ -599,7 +649,12 @@ module ev_seq_stop_tb;
         if (trace.write_halt_first == NoCycle) trace.write_halt_first = cycle;
       end
       if (write_halt) trace.write_halt_last = cycle;
-      if (write_stop) trace.write_stops++;
+      if (write_stop) begin
+        trace.write_stops++;
+        trace.write_stop_at = cycle;
+      end
+      if (dut.u_job.state_q == StDrain) trace.drain_last = cycle;
+      if (!rdma_idle) trace.rdma_last = cycle;
       if (write_halt != job_halt || write_stop != job_stop) begin
         if (trace.mismatches == 0) trace.mismatch_first = cycle;
         trace.mismatches++;
@@ -761,14 +816,15 @@ module ev_seq_stop_tb;
     if (test_errors <= 40) $display("ev_seq_stop_tb: ERROR: %s: %s", label, what);
   endfunction
 
-  // One decode job with STATUS_EN, and the injection first seen offset cycles after the
+  // One decode job with STATUS_EN, and the injections first seen offset cycles after the
   // dispatch
-  task automatic run_decode(input string label, input inject_e kind, input int offset);
+  task automatic run_decode(input string label, input inject_e kind, input int offset,
+                            input inject_e second_kind = InjNone, input int second_offset = 0);
     int start;
     rst_ni = 1'b0;
     job_abort = 1'b0;
-    inject_kind = InjNone;
-    inject_at = NoCycle;
+    inject_kind = '{InjNone, InjNone};
+    inject_at = '{NoCycle, NoCycle};
     fix_always_fail = 1'b0;
     bad_rows = '0;
     for (int i = 0; i < erased; i++) bad_rows[i] = 1'b1;
@@ -791,14 +847,16 @@ module ev_seq_stop_tb;
     do @(posedge clk_i); while (!job_ready);
     dispatch_at = cycle;
     #1 job_valid = 1'b0;
-    inject_at = (kind == InjNone) ? NoCycle : dispatch_at + offset;
-    inject_kind = kind;
+    inject_at[0] = (kind == InjNone) ? NoCycle : dispatch_at + offset;
+    inject_kind[0] = kind;
+    inject_at[1] = (second_kind == InjNone) ? NoCycle : dispatch_at + second_offset;
+    inject_kind[1] = second_kind;
 
     start = cycle;
     while (trace.end_at == NoCycle && cycle - start < JobWatchdog) @(posedge clk_i);
     repeat (4) @(posedge clk_i);
     tracing = 1'b0;
-    inject_kind = InjNone;
+    inject_kind = '{InjNone, InjNone};
     if (trace.end_at == NoCycle) begin
       fail_run(label, $sformatf("no job end within %0d cycles", JobWatchdog));
     end
@@ -836,8 +894,9 @@ module ev_seq_stop_tb;
 
   // Every run: one halt and its stop in the next cycle, nothing new offered after the first
   // cycle of the halt, the write-outs of the tiles in order, ev_wdma empty at the end, and
-  // the record
-  function automatic void check_run(string label, ev_pkg::cpl_status_e status, logic [15:0] index);
+  // the record. With own_stop, ev_wdma gets the job's stop and halt in every cycle.
+  function automatic void check_run(string label, ev_pkg::cpl_status_e status, logic [15:0] index,
+                                    bit own_stop);
     ev_pkg::job_end_t record = trace.record;
     int tile = 0;
     if (trace.end_at == NoCycle) return;
@@ -877,7 +936,7 @@ module ev_seq_stop_tb;
                "a load or data write first offered in cycle %0d, in the halt", trace.new_offer_first
                ));
     end
-    if (status != ev_pkg::CplFailed && trace.mismatches != 0) begin
+    if (own_stop && trace.mismatches != 0) begin
       fail_run(label, $sformatf(
                "write_stop_o and write_halt_o differ from job_stop_o and job_halt_o in %0d cycles from cycle %0d",
                trace.mismatches,
@@ -912,11 +971,9 @@ module ev_seq_stop_tb;
     end
   endfunction
 
-  // Status array after every data write: the error's mark, the erased shard ERASED after
-  // OK and UNRECOVERED otherwise, OK elsewhere. The shard of an error that came in the
-  // drain of a failed job may carry its mark or not.
-  function automatic void check_status(string label, bit expected, int index, logic [7:0] code,
-                                       int extra_index, logic [7:0] extra_code);
+  // Status array after every data write: the error's mark, the shards of B ERASED after OK
+  // and UNRECOVERED otherwise, OK elsewhere
+  function automatic void check_status(string label, bit expected, int index, logic [7:0] code);
     int status_writes = 0;
     foreach (writes[i]) begin
       if (is_data(writes[i])) continue;
@@ -928,7 +985,12 @@ module ev_seq_stop_tb;
       end
     end
     if (status_writes != (expected ? 1 : 0)) begin
-      fail_run(label, $sformatf("%0d status arrays, expected %0d", status_writes, expected));
+      fail_run(label, $sformatf(
+               "%0d status arrays with the record's status %0d, expected %0d",
+               status_writes,
+               trace.record.status,
+               expected
+               ));
       return;
     end
     if (!expected) return;
@@ -937,46 +999,54 @@ module ev_seq_stop_tb;
       logic [7:0] want = marked ? ev_pkg::ShardUnrecovered : ev_pkg::ShardOk;
       if (marked && trace.record.status == ev_pkg::CplOk) want = ev_pkg::ShardErased;
       if (i == index) want = code;
-      if (status_bytes[i] != want && !(i == extra_index && status_bytes[i] == extra_code)) begin
+      if (status_bytes[i] != want) begin
         fail_run(label, $sformatf("status byte %0d is %0d, expected %0d", i, status_bytes[i], want
                  ));
       end
     end
   endfunction
 
-  // A decode job that fails the check of tile `tile`: the write-outs of the tiles before it
-  // run to their done, and only a cut (an abort or a read error in the drain, first seen in
-  // cycle cut_at) raises write_halt_o, in the next cycle and to the end of the drain. A
-  // shard-write error in the drain (wdma_failed) stops ev_wdma by itself.
-  function automatic void check_failed_drain(string label, int tile, int cut_at, bit wdma_failed,
-                                             int extra_index, logic [7:0] extra_code);
-    int data_writes = 0;
-    int drain_end;
-    check_run(label, ev_pkg::CplFailed, ev_pkg::NoShard);
-    check_status(label, 1, NoCycle, 8'h00, extra_index, extra_code);
-    foreach (writes[i]) if (is_data(writes[i])) data_writes++;
-    if (data_writes != tile) begin
-      fail_run(label, $sformatf("%0d write-outs before the failing tile %0d", data_writes, tile));
+  function automatic int count_data_writes();
+    int count = 0;
+    foreach (writes[i]) if (is_data(writes[i])) count++;
+    return count;
+  endfunction
+
+  // A decode job that fails the check of tile `tile` with no event in its drain: FAILED,
+  // the write-outs of the tiles before it run to their done, and ev_wdma sees no stop
+  function automatic void check_failed(string label, int tile);
+    check_run(label, ev_pkg::CplFailed, ev_pkg::NoShard, 0);
+    check_status(label, 1, NoCycle, 8'h00);
+    if (count_data_writes() != tile) begin
+      fail_run(label, $sformatf(
+               "%0d write-outs before the failing tile %0d", count_data_writes(), tile));
     end
     if (trace.write_stops != 0) fail_run(label, "write_stop_o pulsed in a FAILED job");
-    if (cut_at == NoCycle) begin
-      if (trace.write_halt_rises != 0) begin
-        fail_run(
-            label, $sformatf(
-            "write_halt_o high from cycle %0d with no abort or read error", trace.write_halt_first
-            ));
-      end
-      if (!wdma_failed) begin
-        foreach (writes[i]) begin
-          if (is_data(writes[i]) && (writes[i].cancelled || writes[i].done == NoCycle)) begin
-            fail_run(label, $sformatf("write-out %0d of a passed tile cancelled", i));
-          end
-        end
-        if (tile != 0 && !trace.record.data_written) fail_run(label, "DATA_WRITTEN clear");
-      end
-      return;
+    if (trace.write_halt_rises != 0) begin
+      fail_run(label, $sformatf(
+               "write_halt_o high from cycle %0d in a FAILED job", trace.write_halt_first));
     end
-    drain_end = (trace.status_offer_at != NoCycle ? trace.status_offer_at : trace.end_at) - 1;
+    foreach (writes[i]) begin
+      if (is_data(writes[i]) && (writes[i].cancelled || writes[i].done == NoCycle)) begin
+        fail_run(label, $sformatf("write-out %0d of a passed tile cancelled", i));
+      end
+    end
+    if (tile != 0 && !trace.record.data_written) fail_run(label, "DATA_WRITTEN clear");
+  endfunction
+
+  // The first abort or error of a FAILED job's drain, seen in cycle cut_at, takes over the
+  // record and the status array as in a running job. write_halt_o rises in the next cycle
+  // and stays up to the end of DRAIN, and the stop pulse reaches ev_wdma when the cut came
+  // in STOP.
+  function automatic void check_cut(string label, int tile, int cut_at, ev_pkg::cpl_status_e status,
+                                    int index, logic [7:0] code);
+    int stops_wanted = (cut_at < trace.stop_at) ? 1 : 0;
+    check_run(label, status, 16'(index), 0);
+    check_status(label, status != ev_pkg::CplAborted, index, code);
+    if (count_data_writes() != tile) begin
+      fail_run(label, $sformatf(
+               "%0d write-outs before the failing tile %0d", count_data_writes(), tile));
+    end
     if (trace.write_halt_rises != 1 || trace.write_halt_first != cut_at + 1) begin
       fail_run(label, $sformatf(
                "write_halt_o rose %0d times, first in cycle %0d, expected once in %0d",
@@ -985,14 +1055,31 @@ module ev_seq_stop_tb;
                cut_at + 1
                ));
     end
-    if (trace.write_halt_last < drain_end || trace.write_halt_last >= trace.end_at) begin
+    // The halt register clears on the edge that leaves DRAIN, so it shows one cycle past it
+    if (trace.write_halt_last < trace.drain_last || trace.write_halt_last > trace.drain_last + 1) begin
       fail_run(label, $sformatf(
-               "write_halt_o last high in cycle %0d, drain ends in %0d, job end in %0d",
+               "write_halt_o last high in cycle %0d, DRAIN ends in %0d",
                trace.write_halt_last,
-               drain_end,
-               trace.end_at
+               trace.drain_last
                ));
     end
+    if (trace.write_stops != stops_wanted ||
+        stops_wanted != 0 && trace.write_stop_at != trace.stop_at) begin
+      fail_run(label, $sformatf(
+               "%0d write_stop_o pulses, last in cycle %0d, expected %0d with the stop in %0d",
+               trace.write_stops,
+               trace.write_stop_at,
+               stops_wanted,
+               trace.stop_at
+               ));
+    end
+  endfunction
+
+  // An abort or error before the failing check stops the job as any other
+  function automatic void check_stopped(string label, ev_pkg::cpl_status_e status, int index,
+                                        logic [7:0] code);
+    check_run(label, status, 16'(index), 1);
+    check_status(label, status != ev_pkg::CplAborted, index, code);
   endfunction
 
   function automatic int first_data_done();
@@ -1021,7 +1108,7 @@ module ev_seq_stop_tb;
         fail_check = tile;
         write_latency = 1;
         run_decode(label, InjNone, 0);
-        check_failed_drain(label, tile, NoCycle, 0, NoCycle, 8'h00);
+        check_failed(label, tile);
         if (tile == 0) continue;
         taken = writes[tile-1].taken;
         halt  = trace.halt_first;
@@ -1034,7 +1121,7 @@ module ev_seq_stop_tb;
               $sformatf("failed_drain %s tile %0d latency %0d", decode_op.name(), tile, latency);
           write_latency = latency;
           run_decode(label, InjNone, 0);
-          check_failed_drain(label, tile, NoCycle, 0, NoCycle, 8'h00);
+          check_failed(label, tile);
           if (write_out_at_halt()) outstanding++;
         end
         for (int hold = 1; hold <= 12; hold++) begin
@@ -1043,7 +1130,7 @@ module ev_seq_stop_tb;
           hold_after_halt = hold;
           hold_write = tile - 1;
           run_decode(label, InjNone, 0);
-          check_failed_drain(label, tile, NoCycle, 0, NoCycle, 8'h00);
+          check_failed(label, tile);
           if (writes.size() < tile || !writes[tile-1].in_halt ||
               writes[tile-1].taken != trace.halt_first + hold) begin
             fail_run(label, "the write-out was not taken in STOP when ready rose");
@@ -1062,64 +1149,222 @@ module ev_seq_stop_tb;
         outstanding, held);
   endtask
 
-  // Tile 1 of a RECOVER or REPAIR fails with tile 0's write-out outstanding. An abort from
-  // the first cycle of STOP to the write-out's done, and a read error in STOP and in the stop
-  // cycle, each raise write_halt_o in the next cycle, also with the write-out held in STOP.
-  // A shard-write error in the drain leaves it low. An abort in the last cycles before the
-  // failing check may end the job ABORTED, with the job's stop, or FAILED and cut.
+  function automatic ev_pkg::cpl_status_e inject_status(inject_e kind);
+    case (kind)
+      InjAbort: return ev_pkg::CplAborted;
+      InjReadFail: return ev_pkg::CplReadError;
+      default: return ev_pkg::CplWriteError;
+    endcase
+  endfunction
+
+  function automatic int inject_index(inject_e kind);
+    case (kind)
+      InjAbort: return int'(ev_pkg::NoShard);
+      InjReadFail: return ReadFailIndex;
+      default: return WriteFailIndex;
+    endcase
+  endfunction
+
+  function automatic logic [7:0] inject_code(inject_e kind);
+    case (kind)
+      InjAbort: return 8'h00;
+      InjReadFail: return ev_pkg::ShardReadError;
+      default: return ev_pkg::ShardWriteError;
+    endcase
+  endfunction
+
+  // Cycles of the reference run that the failed_cut sweeps aim at, from the dispatch
+  typedef struct {
+    int halt;
+    int stop;
+    int drain_last;
+    int taken;
+    int done;
+    int rdma_last;
+  } failed_ref_t;
+
+  // Outcome of a run whose first event came in cycle injected_at[0], against the
+  // reference: before the failing check a running job's stop, in its cycle either order,
+  // from STOP to the end of DRAIN a cut, and after it nothing. Returns 1 for a cut.
+  function automatic bit check_event(string label, inject_e kind, failed_ref_t ref_cycles);
+    int at = injected_at[0] - dispatch_at;
+    ev_pkg::cpl_status_e status = inject_status(kind);
+    int index = inject_index(kind);
+    logic [7:0] code = inject_code(kind);
+    if (injected_at[0] == NoCycle || at > ref_cycles.drain_last) begin
+      check_failed(label, 1);
+      return 0;
+    end
+    if (at < ref_cycles.halt - 1) begin
+      check_stopped(label, status, index, code);
+      return 0;
+    end
+    // The abort is a level, so if the failed check is taken first it cuts in STOP's first
+    // cycle. A pulse in that cycle must be taken at once.
+    if (at == ref_cycles.halt - 1) begin
+      if (trace.mismatches == 0 || kind != InjAbort) check_stopped(label, status, index, code);
+      else check_cut(label, 1, trace.halt_first, status, index, code);
+      return 0;
+    end
+    check_cut(label, 1, injected_at[0], status, index, code);
+    return 1;
+  endfunction
+
+  task automatic reference(input string label, output failed_ref_t ref_cycles);
+    run_decode(label, InjNone, 0);
+    check_failed(label, 1);
+    ref_cycles.halt = trace.halt_first - dispatch_at;
+    ref_cycles.stop = trace.stop_at - dispatch_at;
+    ref_cycles.drain_last = trace.drain_last - dispatch_at;
+    ref_cycles.taken = (writes.size() != 0) ? writes[0].taken - dispatch_at : NoCycle;
+    ref_cycles.done = first_data_done() - dispatch_at;
+    ref_cycles.rdma_last = trace.rdma_last - dispatch_at;
+  endtask
+
+  // One event kind swept over every cycle from first to last after the dispatch
+  task automatic cut_sweep(input string name, input inject_e kind, input failed_ref_t ref_cycles,
+                           input int first, input int last, inout int in_stop, inout int in_drain);
+    for (int at = first; at <= last; at++) begin
+      string label = $sformatf("%s %s at %0d", name, kind.name(), at);
+      run_decode(label, kind, at);
+      if (check_event(label, kind, ref_cycles)) begin
+        if (injected_at[0] - dispatch_at < ref_cycles.stop) in_stop++;
+        else in_drain++;
+      end
+    end
+  endtask
+
+  // Tile 1 of a RECOVER or REPAIR fails its check with tile 0's write-out outstanding,
+  // taken before STOP or held 8 cycles into it. With the read tail the loads take SlowLoad
+  // cycles, so that tile 2's loads are in flight at the failing check, and ev_rdma keeps
+  // them ReadTail cycles after their cancel, past the write-out's done.
+  localparam int ReadTail = 480;
+  localparam int SlowLoad = 100;
+
+  task automatic failed_case(input string test, input int job, input int hold, input bit tail,
+                             output string name, output failed_ref_t ref_cycles);
+    set_job(job);
+    fail_check = 1;
+    write_latency = 400;
+    hold_after_halt = hold;
+    hold_write = 0;
+    read_tail = tail ? ReadTail : 0;
+    load_latency = tail ? SlowLoad : LoadLatency;
+    name = $sformatf("%s %s hold %0d", test, decode_op.name(), hold);
+    if (tail) name = {name, " read tail"};
+    reference({name, " reference"}, ref_cycles);
+    if (tail && ref_cycles.rdma_last < ref_cycles.done) begin
+      fail_run(name, $sformatf(
+               "ev_rdma idle from cycle %0d, before the write-out's done in %0d",
+               ref_cycles.rdma_last + 1,
+               ref_cycles.done
+               ));
+    end
+  endtask
+
+  task automatic failed_restore();
+    set_job(0);
+    fail_check = -1;
+    hold_after_halt = -1;
+    read_tail = 0;
+    load_latency = LoadLatency;
+  endtask
+
+  // An abort, a read fail event, a write fail event and a write done with error, each swept
+  // over every cycle from just before the failing check to the one before the last of DRAIN.
+  // Then pairs of events, where the second, one or two cycles after the first, changes
+  // nothing.
   task automatic failed_cut();
-    int cuts = 0;
+    inject_e kinds[4] = '{InjAbort, InjReadFail, InjWriteFail, InjWriteDone};
+    int in_stop[4] = '{0, 0, 0, 0};
+    int in_drain[4] = '{0, 0, 0, 0};
+    int pairs = 0;
     for (int job = 0; job < 2; job++) begin
-      set_job(job);
       for (int hold = -1; hold <= 8; hold += 9) begin
-        int halt;
-        int stop;
-        int done;
-        string name = $sformatf("failed_cut %s hold %0d", decode_op.name(), hold);
-        fail_check = 1;
-        write_latency = 400;
-        hold_after_halt = hold;
-        hold_write = 0;
-        run_decode({name, " reference"}, InjNone, 0);
-        check_failed_drain({name, " reference"}, 1, NoCycle, 0, NoCycle, 8'h00);
-        halt = trace.halt_first - dispatch_at;
-        stop = trace.stop_at - dispatch_at;
-        done = first_data_done() - dispatch_at;
+        failed_ref_t ref_cycles;
+        string name;
+        failed_case("failed_cut", job, hold, 0, name, ref_cycles);
+        cut_sweep(name, InjAbort, ref_cycles, ref_cycles.halt - 3, ref_cycles.drain_last - 1,
+                  in_stop[0], in_drain[0]);
+        cut_sweep(name, InjWriteFail, ref_cycles, ref_cycles.halt - 1, ref_cycles.drain_last - 1,
+                  in_stop[2], in_drain[2]);
+        cut_sweep(name, InjWriteDone, ref_cycles, ref_cycles.halt - 1, ref_cycles.drain_last - 1,
+                  in_stop[3], in_drain[3]);
 
-        for (int at = halt - 3; at <= done; at++) begin
-          string label = $sformatf("%s abort at %0d", name, at);
-          run_decode(label, InjAbort, at);
-          if (at < halt && trace.record.status == ev_pkg::CplAborted) begin
-            check_run(label, ev_pkg::CplAborted, ev_pkg::NoShard);
-            check_status(label, 0, NoCycle, 8'h00, NoCycle, 8'h00);
-            continue;
+        failed_case("failed_cut", job, hold, 1, name, ref_cycles);
+        cut_sweep(name, InjReadFail, ref_cycles, ref_cycles.halt - 1, ref_cycles.drain_last - 1,
+                  in_stop[1], in_drain[1]);
+        foreach (kinds[first]) begin
+          foreach (kinds[second]) begin
+            int points[3] = '{
+                ref_cycles.halt,
+                ref_cycles.stop,
+                (ref_cycles.stop + ref_cycles.done) / 2
+            };
+            // A write error needs the write-out in ev_wdma, which a write done with error ends
+            if (first == second || kinds[second] == InjWriteDone) continue;
+            if (kinds[first] == InjWriteDone && kinds[second] == InjWriteFail) continue;
+            foreach (points[p]) begin
+              if (kinds[first] inside {InjWriteFail, InjWriteDone} && points[p] < ref_cycles.taken)
+                continue;
+              for (int gap = 1; gap <= 2; gap++) begin
+                string label = $sformatf(
+                    "%s %s at %0d then %s %0d later",
+                    name,
+                    kinds[first].name(),
+                    points[p],
+                    kinds[second].name(),
+                    gap
+                );
+                run_decode(label, kinds[first], points[p], kinds[second], points[p] + gap);
+                if (injected_at[0] - dispatch_at != points[p]) begin
+                  fail_run(label, "first event not sent in its cycle");
+                end else if (injected_at[1] == NoCycle) begin
+                  fail_run(label, "second event not sent");
+                end else begin
+                  void'(check_event(label, kinds[first], ref_cycles));
+                  pairs++;
+                end
+              end
+            end
           end
-          // The abort is a level, so one that comes before STOP cuts from its first cycle
-          check_failed_drain(label, 1,
-                             (injected_at > trace.halt_first) ? injected_at : trace.halt_first, 0,
-                             NoCycle, 8'h00);
-          cuts++;
-        end
-
-        read_fail_needs_load = 1'b0;
-        for (int at = halt; at <= stop; at++) begin
-          string label = $sformatf("%s read fail at %0d", name, at);
-          run_decode(label, InjReadFail, at);
-          check_failed_drain(label, 1, injected_at, 0, ReadFailIndex, ev_pkg::ShardReadError);
-          cuts++;
-        end
-
-        for (int at = halt; at < done; at += 7) begin
-          string label = $sformatf("%s write fail at %0d", name, at);
-          run_decode(label, InjWriteFail, at);
-          if (injected_at == NoCycle) fail_run(label, "no write fail event");
-          check_failed_drain(label, 1, NoCycle, 1, WriteFailIndex, ev_pkg::ShardWriteError);
         end
       end
     end
-    set_job(0);
-    hold_after_halt = -1;
-    $display("ev_seq_stop_tb: failed_cut: %0d runs cut by an abort or a read error", cuts);
+    failed_restore();
+    foreach (kinds[i]) begin
+      if (in_stop[i] == 0 || in_drain[i] == 0) begin
+        fail_run("failed_cut", $sformatf("%s: no cut in STOP or none in DRAIN", kinds[i].name()));
+      end
+      $display("ev_seq_stop_tb: failed_cut: %s: %0d runs cut in STOP, %0d in DRAIN",
+               kinds[i].name(), in_stop[i], in_drain[i]);
+    end
+    $display("ev_seq_stop_tb: failed_cut: %0d runs with a second event", pairs);
+  endtask
+
+  // Every event kind in the last two cycles of DRAIN and the first two after it, with and
+  // without the read tail. An event in DRAIN still cuts, and after it the job stays FAILED.
+  task automatic failed_cut_end();
+    inject_e kinds[4] = '{InjAbort, InjReadFail, InjWriteFail, InjWriteDone};
+    int cuts = 0;
+    for (int job = 0; job < 2; job++) begin
+      for (int hold = -1; hold <= 8; hold += 9) begin
+        for (int tail = 0; tail < 2; tail++) begin
+          failed_ref_t ref_cycles;
+          string name;
+          int in_stop = 0;
+          int in_drain = 0;
+          failed_case("failed_cut_end", job, hold, tail[0], name, ref_cycles);
+          foreach (kinds[i]) begin
+            cut_sweep(name, kinds[i], ref_cycles, ref_cycles.drain_last - 1,
+                      ref_cycles.drain_last + 2, in_stop, in_drain);
+          end
+          cuts += in_stop + in_drain;
+        end
+      end
+    end
+    failed_restore();
+    $display("ev_seq_stop_tb: failed_cut_end: %0d runs cut at the end of DRAIN", cuts);
   endtask
 
   // No check fails. An abort, a read error while a load is in ev_rdma and a shard-write
@@ -1134,12 +1379,11 @@ module ev_seq_stop_tb;
     write_latency = 300;
     hold_after_halt = -1;
     run_decode(label, InjNone, 0);
-    check_run(label, ev_pkg::CplOk, ev_pkg::NoShard);
-    check_status(label, 1, NoCycle, 8'h00, NoCycle, 8'h00);
+    check_run(label, ev_pkg::CplOk, ev_pkg::NoShard, 1);
+    check_status(label, 1, NoCycle, 8'h00);
     job_cycles = trace.end_at - dispatch_at;
     last_done = last_data_left() - dispatch_at;
     pointers_done = trace.pointers_done_at - dispatch_at;
-    read_fail_needs_load = 1'b1;
     for (inject_e kind = InjAbort; kind <= InjWriteFail; kind = inject_e'(kind + 1)) begin
       int outstanding = 0;
       for (int at = 1; at < job_cycles; at += 3) begin
@@ -1163,27 +1407,25 @@ module ev_seq_stop_tb;
         endcase
         // A read error up to the pointer list's done is the pointer list's, and an abort
         // after the last write-out's done meets a job that has finished its data
-        if (kind == InjReadFail && injected_at != NoCycle &&
-            injected_at - dispatch_at <= pointers_done) begin
+        if (kind == InjReadFail && injected_at[0] != NoCycle &&
+            injected_at[0] - dispatch_at <= pointers_done) begin
           index = 16'hFFFE;
           code  = 8'h00;
         end
-        if (injected_at == NoCycle || kind == InjAbort && at >= last_done &&
+        if (injected_at[0] == NoCycle || kind == InjAbort && at >= last_done &&
             trace.record.status == ev_pkg::CplOk) begin
           status = ev_pkg::CplOk;
           index  = ev_pkg::NoShard;
           code   = 8'h00;
         end
-        check_run(label, status, index);
-        check_status(label, status != ev_pkg::CplAborted && index != 16'hFFFE, int'(index), code,
-                     NoCycle, 8'h00);
+        check_run(label, status, index, 1);
+        check_status(label, status != ev_pkg::CplAborted && index != 16'hFFFE, int'(index), code);
         if (status != ev_pkg::CplOk && write_out_at_halt()) outstanding++;
       end
       if (outstanding == 0) fail_run(label, "no run stopped with a write-out outstanding");
       $display("ev_seq_stop_tb: other_stops: %s: %0d runs stopped with a write-out outstanding",
                kind.name(), outstanding);
     end
-    read_fail_needs_load = 1'b0;
   endtask
 
   initial begin
@@ -1199,6 +1441,7 @@ module ev_seq_stop_tb;
       case (name)
         "failed_drain": failed_drain();
         "failed_cut": failed_cut();
+        "failed_cut_end": failed_cut_end();
         "other_stops": other_stops();
         default: fail_run(name, "unknown test");
       endcase

@@ -56,8 +56,9 @@ class ev_seq_tb_csr;
     job_valid = offering;
     job_in = (job != null) ? job.descriptor() : '0;
     job_end_ready = ($urandom_range(99) < end_ready_percent);
-    job_abort = running && job != null && job.abort_cycle >= 0 &&
-        (env.cycle >= start_cycle + longint'(job.abort_cycle));
+    job_abort = running && job != null &&
+        ((job.abort_cycle >= 0 && env.cycle >= start_cycle + longint'(job.abort_cycle)) ||
+         (job.abort_on_read_fail && (env.rdma.fail_armed || env.rdma.failed)));
   endfunction
 endclass
 
@@ -68,11 +69,13 @@ class ev_seq_tb_rdma;
   ev_seq_tb_env env;
 
   // A cancelled load gives no done and leaves once its reads in flight would have
-  // returned, at its due cycle or sooner
+  // returned, at its due cycle or sooner. The load whose read fails keeps its failing
+  // response among those reads, so it stays until its fail event has been sent.
   typedef struct {
     load_cmd_t cmd;
     longint unsigned due;
     bit cancelled;
+    bit fails;
   } load_entry_t;
 
   load_entry_t pending[$];
@@ -82,13 +85,15 @@ class ev_seq_tb_rdma;
 
   // Fail event of a job whose read error comes as ev_rdma's event. It is due at fail_due,
   // the failing command's done comes after it, and from the event on every done carries
-  // the error. ev_seq must be stopping in the cycle after the event.
+  // the error. The event is sent also when the load was cancelled, once per job. ev_seq
+  // must be stopping in the cycle after an event that finds the job running.
   bit fail_armed;
   longint unsigned fail_due;
   logic [15:0] fail_index_q;
   bit failed;
   longint unsigned fail_cycle;
   bit halt_expected;
+  bit stopped;
 
   int unsigned ready_percent;
   int unsigned latency_min;
@@ -109,6 +114,7 @@ class ev_seq_tb_rdma;
     fail_armed = 0;
     failed = 0;
     halt_expected = 0;
+    stopped = 0;
   endfunction
 
   // List index that the command's event reports, or -1 when it reads nothing that fails
@@ -185,7 +191,7 @@ class ev_seq_tb_rdma;
       env.fail("job_halt_o low in the cycle after the read fail event");
     halt_expected = 0;
     if (read_fail_valid) begin
-      halt_expected = !job_halt;
+      halt_expected = !job_halt && !stopped;
       fail_armed = 0;
       failed = 1;
       fail_cycle = env.cycle;
@@ -194,11 +200,15 @@ class ev_seq_tb_rdma;
     end
 
     if (load_valid && load_ready) accept(load_cmd);
-    if (job_halt || job_stop) cancel();
-    if (job_stop) fail_armed = 0;
+    if (job_halt || job_stop) begin
+      cancel();
+      stopped = 1;
+    end
     if (job_start) begin
+      if (fail_armed) env.fail("read fail event of the last job never sent");
       error_sticky = 0;
       failed = 0;
+      stopped = 0;
     end
 
     foreach (pending[i]) begin
@@ -219,6 +229,9 @@ class ev_seq_tb_rdma;
         longint unsigned leave = env.cycle + longint'($urandom_range(latency_max, 1));
         pending[i].cancelled = 1;
         if (leave < pending[i].due) pending[i].due = leave;
+        if (pending[i].fails && fail_armed && pending[i].due <= fail_due) begin
+          pending[i].due = fail_due + 1;
+        end
       end
     end
   endfunction
@@ -236,7 +249,9 @@ class ev_seq_tb_rdma;
     entry.cmd = cmd;
     entry.due = busy_until + longint'($urandom_range(latency_max, latency_min));
     entry.cancelled = 0;
+    entry.fails = 0;
     if (env.job.read_fail_event && !fail_armed && !failed && fail_index_of(cmd) >= 0) begin
+      entry.fails = 1;
       fail_armed = 1;
       fail_due = env.cycle + longint'($urandom_range(48, 2)) + longint'(env.job.read_fail_delay);
       fail_index_q = 16'(fail_index_of(cmd));

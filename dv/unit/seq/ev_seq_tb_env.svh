@@ -312,6 +312,7 @@ class ev_seq_tb_env;
     expected_index = ev_pkg::NoShard;
     shard_code = ev_pkg::ShardOk;
     if (job.expect_invalid) expected_status = ev_pkg::CplInvalid;
+    else if (job.abort_on_read_fail) expected_status = ev_pkg::CplAborted;
     else if (job.pointer_error) begin
       expected_status = ev_pkg::CplReadError;
       expected_index  = 16'hFFFE;
@@ -455,7 +456,8 @@ class ev_seq_tb_env;
       if (starts == 0) fail("job stop before the job start");
     end
 
-    // ENCODE never ends FAILED, so ev_wdma gets exactly the job's stop and halt
+    // No job of this testbench fails a check, so ev_wdma gets exactly the job's stop and halt,
+    // also when a read fail event comes after the stop
     if (write_stop != job_stop || write_halt != job_halt) begin
       fail($sformatf(
            "write_stop_o %0d write_halt_o %0d against job_stop_o %0d job_halt_o %0d",

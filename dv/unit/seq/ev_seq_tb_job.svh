@@ -37,6 +37,9 @@ class ev_seq_tb_job;
   bit pointer_error_late;
   bit status_write_error;
   int abort_cycle;
+  // The abort comes in the cycle after the failing load's handshake, so the read fail
+  // event meets a stopped job
+  bit abort_on_read_fail;
 
   // The descriptor breaks a validation rule or names a job type that is not built
   bit expect_invalid;
@@ -64,6 +67,7 @@ class ev_seq_tb_job;
     pointer_error_late = 1'b0;
     status_write_error = 1'b0;
     abort_cycle = -1;
+    abort_on_read_fail = 1'b0;
     expect_invalid = 1'b0;
   endfunction
 

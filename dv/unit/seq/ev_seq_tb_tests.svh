@@ -275,6 +275,7 @@ class ev_seq_tb_tests;
   task automatic read_fail();
     ev_seq_tb_job job;
     longint unsigned worst = 0;
+    int unsigned late = 0;
     for (int unsigned i = 0; i < 10; i++) begin
       job = encode(40, 3, 2 * Cfg.pbuf_symbols / 4 + 34, (i == 3) ? 50 : 0);
       if (i < 2) begin
@@ -296,6 +297,27 @@ class ev_seq_tb_tests;
       end
     end
     $display("ev_seq_tb: read_fail: job_stop_o at most %0d cycles after the fail event", worst);
+
+    // An abort in the cycle after the failing load's handshake stops the job first. ev_rdma
+    // still sends the event of the cancelled load, 20 to 600 cycles later, and the job stays
+    // ABORTED with the job's own stop toward ev_wdma.
+    for (int unsigned i = 0; i < 4; i++) begin
+      job = encode(40, 3, 2 * Cfg.pbuf_symbols / 4 + 34);
+      job.read_error_index = $urandom_range(job.k() - 1);
+      job.read_fail_event = 1;
+      job.read_fail_delay = $urandom_range(600, 20);
+      job.abort_on_read_fail = 1;
+      env.run_job(job, 1_000_000);
+      if (!env.rdma.failed) begin
+        env.fail($sformatf("%s: no fail event sent", job.name));
+      end else if (env.stops != 1) begin
+        env.fail($sformatf("%s: %0d stops", job.name, env.stops));
+      end else if (env.rdma.fail_cycle > env.stop_cycle) begin
+        late++;
+      end
+    end
+    if (late == 0) env.fail("no read fail event came after the stop of an aborted job");
+    $display("ev_seq_tb: read_fail: %0d of 4 fail events after the stop of an aborted job", late);
     run_encode(40, 3, 200);
   endtask
 

@@ -14,8 +14,9 @@ SEQ_TESTS_LAYOUT = directed zero random invalid errors write_fail read_fail abor
 SEQ_RUNS_DEFAULT = $(addprefix test-seq-default-,$(SEQ_TESTS_DEFAULT))
 SEQ_RUNS_LAYOUT = $(addprefix test-seq-layout-,$(SEQ_TESTS_LAYOUT))
 # Tests of the stop testbench beside its sweep (test-seq-stop): the write-out drain of a
-# RECOVER that fails its check, and the other stops with a write-out outstanding
-SEQ_TESTS_STOP = failed_drain failed_cut other_stops
+# decode job that fails its check, the events that cut that drain, also in its last
+# cycles, and the other stops with a write-out outstanding
+SEQ_TESTS_STOP = failed_drain failed_cut failed_cut_end other_stops
 SEQ_RUNS_STOP = $(addprefix test-seq-stop-,$(SEQ_TESTS_STOP))
 SEQ_RUNS = $(SEQ_RUNS_DEFAULT) $(SEQ_RUNS_LAYOUT) test-seq-stop $(SEQ_RUNS_STOP)
 
