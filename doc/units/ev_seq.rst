@@ -608,18 +608,12 @@ because the tiles before the failing one passed, and the runner offers a write c
 only for a tile that passed. ev_wdma takes its stop and halt from ``write_stop_o`` and
 ``write_halt_o``, which equal ``job_stop_o`` and ``job_halt_o`` for every outcome but
 FAILED and stay low for FAILED, so the write-out of the tile before the failing one
-runs to its end, and ``DRAIN`` waits for it. The status array then follows, as for an
-error.
-
-In ``STOP`` or ``DRAIN`` of a FAILED job the first abort, read error or write error is
-taken as in a running job. Its status, error index and status-array mark replace
-FAILED, because the write-out can now be left in part, and ``write_halt_o`` rises in
-the next cycle (the register ``write_cut_q``) and stays up to the end of ``DRAIN``, which
-cancels ev_wdma's commands as the halt of any other stop does. A shard-write error has
-already stopped ev_wdma from inside. The state machine goes on as before, and once the
-status is no longer FAILED a later event changes nothing. ev_rdma reports a read error
-on a load that the stop cancelled too, so a read error anywhere in the drain stops the
-write-out.
+runs to its end, and ``DRAIN`` waits for it. An abort, or a read fail event, in
+``STOP`` or ``DRAIN`` of a FAILED job raises ``write_halt_o`` in the next cycle (the
+register ``write_cut_q``) and keeps it up to the end of ``DRAIN``, which cancels
+ev_wdma's commands as the halt of any other stop does. A shard-write error in that
+drain stops ev_wdma from inside, as it always does. The status stays FAILED, and the
+status array then follows, as for an error.
 
 Abort and error cases at the ports, with the records and status arrays they give, are
 listed in the host interface chapter (Errors, Outcomes of the data jobs).
@@ -802,8 +796,8 @@ Every struct type is a type parameter, filled by ev_top from
    * - ``write_stop_o``, ``write_halt_o``
      - out
      - Stop pulse and halt of ev_wdma. Equal to ``job_stop_o`` and ``job_halt_o``
-       except in a FAILED job, where only an abort or an error in its drain raises the
-       halt.
+       except in a FAILED job, where only an abort or a read fail event in its drain
+       raises the halt.
    * - ``load_valid_o``, ``load_ready_i``, ``load_o``
      - out
      - Load commands to ev_rdma (``load_cmd_t``).
@@ -930,8 +924,8 @@ Each module ends with its concurrent assertions:
 * once the job has failed, a command is offered only in ``STOP``, while
   ``job_halt_o`` is high;
 * ``write_stop_o`` and ``write_halt_o`` equal ``job_stop_o`` and ``job_halt_o`` unless
-  the status is FAILED or the write-out was cut, and in a FAILED drain an abort or an
-  error raises ``write_halt_o`` in the next cycle and replaces FAILED;
+  the status is FAILED, and in a FAILED drain an abort or a read fail event raises
+  ``write_halt_o`` in the next cycle;
 * the two sources of each command port are never active together, and nothing is
   offered while ev_seq is idle;
 * ``job_end_valid_o`` only with no pass in flight, the drain left only with both
@@ -963,12 +957,13 @@ reference planner, written from this section, predicts every load, pass and writ
 command of a job, and each command is compared with it as it is issued. The models
 add random ready backpressure and done latencies, inject read and write errors at
 chosen list indices, report a write error either on the command's done or as ev_wdma's
-fail event, and cancel commands as the DMA units do: the ev_rdma model on
-``job_halt_o`` and ``job_stop_o``, with no done for a cancelled load, and the ev_wdma
-model on ``write_halt_o``, ``write_stop_o`` and its own fail event. They check the
-ownership and ordering rules above at every command, and in every cycle that
-``write_stop_o`` and ``write_halt_o`` equal ``job_stop_o`` and ``job_halt_o``, since no
-job of this testbench fails its check.
+fail event, cancel commands on the stop, the halt and the fail event as the DMA units
+do, and check the ownership and ordering rules above at every command. The ev_wdma
+model takes ``write_stop_o`` and ``write_halt_o``, the ev_rdma model ``job_stop_o``
+and ``job_halt_o``. The ev_rdma model sends the read fail event of a load also when
+the stop has cancelled that load, at most once per job, and keeps the load until the
+event is out. No job of this testbench fails a check, so ``write_stop_o`` and
+``write_halt_o`` must equal ``job_stop_o`` and ``job_halt_o`` in every cycle.
 
 The ev_xform model keeps ev_xform's pass handshake. Its ready is high only while no
 pass is in flight, so it is low in the cycle of ``pass_done_valid`` and a new pass
@@ -1018,6 +1013,9 @@ default build only), with seed 1, from random initial state and with assertions 
        pulses the read fail event 50 to 400 cycles before the failing load's done.
        ``job_halt_o`` must be high in the cycle after the event, and each job must end
        as READ_ERROR with the event's index and status array, after exactly one stop.
+       Four more jobs are aborted in the cycle after the failing load is taken, so the
+       event comes for a cancelled load 20 to 600 cycles later, after the stop. They
+       must end ABORTED with no status array.
    * - ``abort``
      - Aborts from the first cycle of a job into its transforms.
    * - ``reset``
@@ -1030,10 +1028,9 @@ default build only), with seed 1, from random initial state and with assertions 
      - 4,000 random three-layer accesses to the parity buffer through its array
        port, reads checked after the read latency, and the read counter.
 
-``make test-seq`` runs these 21 and the four stop tests below.
+``make test-seq`` runs these 21 and the five runs of the stop testbench below.
 
-The unit testbench does not reach the DELTA, VERIFY, RECOVER and REPAIR programs (the
-stop testbench below runs RECOVER and REPAIR through a failed check). Its
+The unit testbench does not reach the DELTA, VERIFY, RECOVER and REPAIR programs. Its
 ev_loc, ev_kes and ev_fix ports are tied off (commands always ready, no dones, no
 failing check), and its ev_xform model has no scale, mask or Forney step, so those
 programs are exercised only by the top-level tests of the verification plan.
@@ -1054,12 +1051,14 @@ or status command may be offered in the ``job_stop_o`` cycle, and each job type 
 have a run that enters ``STOP`` in the cycle of a successful done (the aborts 137
 and 125 cycles after dispatch). Any assertion message fails the run as well.
 
-Three more runs of the stop testbench (``test-seq-stop-failed_drain``,
-``-failed_cut`` and ``-other_stops``) drive the ev_wdma stop of a failed check. There
-the ev_fix result is set for each check and the bad set is driven, and RECOVER and
-REPAIR (16, 12) run with 1,400-byte shards, three tiles of 256, 256 and 188 columns
-(REPAIR with three shards erased and a solve limit of 0, so its first failing check
-fails the stripe).
+The same testbench runs four decode tests (``make test-seq-stop-NAME``) on a RECOVER
+(16, 12) with one shard marked erased and a REPAIR (16, 12) with three marked and a
+solve limit of 0, so that its first failing check fails the stripe. The shards hold
+1,400 bytes, three tiles of 256, 256 and 188 columns, and STATUS_EN is set. The ev_fix
+model fails every check from a chosen tile on. The ev_wdma model takes the write stop
+and halt, gives a write-out's done a set number of cycles after it is taken, and can
+hold its ready low so that the write-out is taken in ``STOP``. Every run starts from
+reset, so a run without an event gives the cycles that the other runs aim at.
 
 .. list-table::
    :header-rows: 1
@@ -1068,20 +1067,40 @@ fails the stripe).
    * - Test
      - Contents
    * - ``failed_drain``
-     - The check of tile 0, 1 or 2 fails while the write-out of the tile before it is
-       outstanding, its done swept from before the failure to 400 cycles after it, and
-       the write command also held 1 to 12 cycles into ``STOP``. ``write_halt_o`` and
-       ``write_stop_o`` must stay low, the write command must be taken and done, and
-       the job must end FAILED with 0xFFFF and its status array after the done.
+     - The check of tile 0, 1 or 2 fails. The write-out of the tile before it is done
+       from a few cycles before the failing check to 400 cycles into the drain, or is
+       held 1 to 12 cycles into ``STOP``. Each run must end FAILED with every earlier
+       tile written in full, the status array (UNRECOVERED for B), DATA_WRITTEN set, and
+       ``write_stop_o`` and ``write_halt_o`` low throughout.
    * - ``failed_cut``
-     - As ``failed_drain``, with an abort in every cycle from 3 cycles before
-       ``STOP`` to the write-out's done, a read fail event in ``STOP``, and a write
-       fail event in the drain. After an abort or a read fail event
-       ``write_halt_o`` must rise in the next cycle and stay up to the end of
-       ``DRAIN``. A write fail event leaves it low, and the record stays FAILED.
+     - Tile 1 fails its check while tile 0's write-out waits 400 cycles for its done,
+       taken before ``STOP`` or 8 cycles into it. An abort, a read fail event, a write
+       fail event and a write done with error are each sent once in every cycle from
+       the one before the failing check to the one before the last of ``DRAIN``. For
+       the read errors a load takes 100 cycles, and ev_rdma keeps the cancelled loads of
+       tile 2 for 480 cycles, past the write-out's done. An event in ``STOP`` or
+       ``DRAIN`` must end the job ABORTED with no status array, or READ_ERROR or
+       WRITE_ERROR with the event's index and the shard's mark. ``write_halt_o`` must
+       rise in the next cycle and stay high to the end of ``DRAIN`` (its register shows
+       one cycle past it), and ``write_stop_o`` must pulse with the job's stop when the
+       event came in ``STOP``. An event before the failing check stops the job as in
+       any other. Then 176 runs send a second event one or two cycles after the first,
+       which must change nothing.
+   * - ``failed_cut_end``
+     - Each event in the last two cycles of ``DRAIN`` and in the two after it, with and
+       without the slow loads (128 runs). An event in the cycle before the last must
+       cut as above. In the last cycle of ``DRAIN`` every response has been collected,
+       and an abort there, like any event after ``DRAIN``, leaves the job FAILED with
+       its status array. An ABORTED record must never come with a status array.
    * - ``other_stops``
-     - Aborts, read errors and write errors swept over a RECOVER that passes. The
-       ev_wdma stop and halt must equal the job's in every cycle.
+     - No check fails. An abort, a read fail event while a load is in ev_rdma, and a
+       write fail event while a write-out is in ev_wdma, each in every third cycle of
+       the job. Each run must end with the event's record and status array, and
+       ``write_stop_o`` and ``write_halt_o`` must equal ``job_stop_o`` and
+       ``job_halt_o`` in every cycle.
+
+In ``failed_cut`` each kind of event cuts the drain in 22 to 24 runs in ``STOP`` and in
+1,431 to 1,902 runs in ``DRAIN``. The test fails when a kind has no cut in one of them.
 
 The ``invalid`` test skips the legal descriptors of the built job types, which it reads
 from ``jobs_built_o``. ``make lint-seq`` runs Verilator
