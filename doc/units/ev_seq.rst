@@ -608,12 +608,20 @@ because the tiles before the failing one passed, and the runner offers a write c
 only for a tile that passed. ev_wdma takes its stop and halt from ``write_stop_o`` and
 ``write_halt_o``, which equal ``job_stop_o`` and ``job_halt_o`` for every outcome but
 FAILED and stay low for FAILED, so the write-out of the tile before the failing one
-runs to its end, and ``DRAIN`` waits for it. An abort, or a read fail event, in
-``STOP`` or ``DRAIN`` of a FAILED job raises ``write_halt_o`` in the next cycle (the
-register ``write_cut_q``) and keeps it up to the end of ``DRAIN``, which cancels
-ev_wdma's commands as the halt of any other stop does. A shard-write error in that
-drain stops ev_wdma from inside, as it always does. The status stays FAILED, and the
-status array then follows, as for an error.
+runs to its end, and ``DRAIN`` waits for it. The status array then follows, as for an
+error.
+
+In ``STOP`` or ``DRAIN`` of a FAILED job the first abort, read error or write error is
+taken as in a running job. Its status, error index and status-array mark replace
+FAILED, because the write-out can now be left in part, and ``write_halt_o`` rises in
+the next cycle (the register ``write_cut_q``) and stays up to the end of ``DRAIN``, which
+cancels ev_wdma's commands as the halt of any other stop does. A shard-write error has
+already stopped ev_wdma from inside. The state machine goes on as before, and once the
+status is no longer FAILED a later event changes nothing. The last cycle of
+``DRAIN`` (``drain_done``, every response collected) is left out, so an abort there
+keeps FAILED and its status array. ev_rdma reports a read error
+on a load that the stop cancelled too, so a read error anywhere in the drain stops the
+write-out.
 
 Abort and error cases at the ports, with the records and status arrays they give, are
 listed in the host interface chapter (Errors, Outcomes of the data jobs).
@@ -796,8 +804,8 @@ Every struct type is a type parameter, filled by ev_top from
    * - ``write_stop_o``, ``write_halt_o``
      - out
      - Stop pulse and halt of ev_wdma. Equal to ``job_stop_o`` and ``job_halt_o``
-       except in a FAILED job, where only an abort or a read fail event in its drain
-       raises the halt.
+       except in a FAILED job, where only an abort or an error in its drain raises the
+       halt.
    * - ``load_valid_o``, ``load_ready_i``, ``load_o``
      - out
      - Load commands to ev_rdma (``load_cmd_t``).
@@ -924,8 +932,8 @@ Each module ends with its concurrent assertions:
 * once the job has failed, a command is offered only in ``STOP``, while
   ``job_halt_o`` is high;
 * ``write_stop_o`` and ``write_halt_o`` equal ``job_stop_o`` and ``job_halt_o`` unless
-  the status is FAILED, and in a FAILED drain an abort or a read fail event raises
-  ``write_halt_o`` in the next cycle;
+  the status is FAILED or the write-out was cut, and in a FAILED drain an abort or an
+  error raises ``write_halt_o`` in the next cycle and replaces FAILED;
 * the two sources of each command port are never active together, and nothing is
   offered while ev_seq is idle;
 * ``job_end_valid_o`` only with no pass in flight, the drain left only with both
@@ -1030,7 +1038,8 @@ default build only), with seed 1, from random initial state and with assertions 
 
 ``make test-seq`` runs these 21 and the five runs of the stop testbench below.
 
-The unit testbench does not reach the DELTA, VERIFY, RECOVER and REPAIR programs. Its
+The unit testbench does not reach the DELTA, VERIFY, RECOVER and REPAIR programs (the
+stop testbench below runs RECOVER and REPAIR through a failed check). Its
 ev_loc, ev_kes and ev_fix ports are tied off (commands always ready, no dones, no
 failing check), and its ev_xform model has no scale, mask or Forney step, so those
 programs are exercised only by the top-level tests of the verification plan.

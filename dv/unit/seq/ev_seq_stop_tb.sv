@@ -1185,13 +1185,14 @@ module ev_seq_stop_tb;
 
   // Outcome of a run whose first event came in cycle injected_at[0], against the
   // reference: before the failing check a running job's stop, in its cycle either order,
-  // from STOP to the end of DRAIN a cut, and after it nothing. Returns 1 for a cut.
+  // from STOP to the cycle before the last of DRAIN a cut, and from the last cycle of
+  // DRAIN on, when every response has been collected, nothing. Returns 1 for a cut.
   function automatic bit check_event(string label, inject_e kind, failed_ref_t ref_cycles);
     int at = injected_at[0] - dispatch_at;
     ev_pkg::cpl_status_e status = inject_status(kind);
     int index = inject_index(kind);
     logic [7:0] code = inject_code(kind);
-    if (injected_at[0] == NoCycle || at > ref_cycles.drain_last) begin
+    if (injected_at[0] == NoCycle || at >= ref_cycles.drain_last) begin
       check_failed(label, 1);
       return 0;
     end
@@ -1343,7 +1344,8 @@ module ev_seq_stop_tb;
   endtask
 
   // Every event kind in the last two cycles of DRAIN and the first two after it, with and
-  // without the read tail. An event in DRAIN still cuts, and after it the job stays FAILED.
+  // without the read tail. An event in the cycle before the last still cuts, and from
+  // the last on the job stays FAILED.
   task automatic failed_cut_end();
     inject_e kinds[4] = '{InjAbort, InjReadFail, InjWriteFail, InjWriteDone};
     int cuts = 0;
