@@ -221,20 +221,15 @@ Weaknesses found by review
        the tree before ev_rdma took the halt (94 reads up to 2,753 cycles after the stop).
        The state is reached only with B responses held back for thousands of cycles, and
        each of these tests reaches it once per job.
-   * - Write-out of a tile before a failed check
-     - When a RECOVER or REPAIR tile fails its check while the write-out of the tile
-       before it is still running, the stop cancels the rest of that write-out, so the
-       earlier tile can be left written in part. The host interface (Outcomes of the data
-       jobs) says that earlier tiles stay written. This was found by reading ev_seq and
-       ev_wdma; no test drives a failed check during a write-out, and the interface
-       sentence is the intended behaviour.
    * - Read fail event behind a stalled return path
      - ev_rdma raises its read fail event when the error beat leaves its return path,
-       5 to 7 cycles after the beat in ``rdma-unit-m16-read_fail``. Beats ahead of the
-       error beat that wait on the scratchpad delay it, so a long scratchpad stall could
-       push a job's stop past the 16 cycles that the host interface allows. The stop
-       watch of the top-level tests has not seen it, and no test stalls the scratchpad
-       on purpose behind an error beat.
+       5 to 7 cycles after a data beat in ``rdma-unit-m16-read_fail``. Beats ahead of the
+       error beat that wait on the scratchpad or the pointer writer delay it, so a long
+       scratchpad stall could push a job's stop past the 16 cycles that the host
+       interface allows. A pointer-list error behind four beats of the list's second
+       burst gave its event 19 cycles after the beat in ``rdma-unit-m8-read_fail``. The
+       stop watch of the top-level tests has not seen a late stop, and no test stalls
+       the scratchpad on purpose behind an error beat.
    * - Stop watch by address
      - The stop watch takes a burst as a stopped job's when it touches the job's buffers
        and the job can still be running, which it judges from the dispatch order that

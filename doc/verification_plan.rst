@@ -50,7 +50,9 @@ failed. A run that crashes, times out or does not print that line fails.
        ``ev_repair`` for VERIFY location and REPAIR), and predicts the record, the
        status array and the value of every byte the job may write. A RECOVER column
        that fails its check makes the prediction FAILED, with the tiles before it
-       written and the erased shards UNRECOVERED.
+       written and the erased shards UNRECOVERED. For REPAIR the model also gives the
+       tile in which each located shard joined B and the tile in which the stripe
+       failed (a solve failed, the limit was reached or B passed T).
    * - ``ev_clock_ctrl``
      - The clock controller and Q-channel requester of the system, with a monitor of
        the Q-channel and of everything that must hold still while the clock is
@@ -105,9 +107,7 @@ Checks made on every job
   fields match the model. DATA_WRITTEN must equal what the bus carried, which is
   whether the job issued a write burst into one of its output shards (a burst being
   the job's as the scoreboard charges it), and a WRITE_ERROR record must have it set.
-  For a FAILED REPAIR without erasures the model also says whether a tile before the
-  failing one located a shard, by running the REPAIR again over those tiles alone,
-  and DATA_WRITTEN must agree with it.
+  DATA_WRITTEN of a FAILED job follows from the tiles that it must have written.
 * A job stopped by an error or an abort reports the bad-shard count and solves as
   they stood at the stop, so each is held to a range. B and the suspects only grow
   and the solves only add up. A REPAIR's count lies between the shards that the bus
@@ -157,7 +157,14 @@ Checks made on every job
   shares with the running one is the running job's, so the queued job still counts
   as not started when software replaces its slot or its queue's abort is
   acknowledged.
-* The status array is written after the last shard write, and only with STATUS_EN.
+* The status array's address is taken only after the B of every shard write of the
+  job, and the record's only after the B of every shard and status-array write, a B in
+  the same cycle counting as too late. The status array is written only with
+  STATUS_EN.
+* A FAILED job has written every column of every tile before the failing one, in
+  every shard of B from the tile in which it joined B, with the model's values, and
+  nothing from the failing tile on. A REPAIR writes no byte of a located shard before
+  the tile in which it was located.
 * No byte that a job's bursts strobe may lie outside its output bytes and its status
   array, a tile that failed its check included.
 * A job stopped by an error or an abort may leave some outputs unwritten, but every
@@ -1001,6 +1008,46 @@ strobes.
        no byte of an erased shard changes from the failing tile on. Then a legal
        job on the same queue.
      -
+   * - ``recover_fail_drain``
+     - The write-out of a passed tile still running when the next tile fails its
+       check. Memory answers OKAY with 2 to 12 cycles of latency and raises WREADY
+       in 2 % of cycles. RECOVER (4, 2), list entry 0 marked erased and placed at
+       byte 30 of its block, 95,028-byte shards (tiles of 32,768 columns), one symbol
+       of shard 1 changed in column 45,023 (tile 1). Every byte of columns 0 to 32,767
+       of shard 0 must hold the codeword, nothing of tile 1 may be written, and the
+       record must be FAILED with DATA_WRITTEN, the status array UNRECOVERED for
+       shard 0. The test fails unless bytes of tile 0 still go out after tile 1's last
+       read and more than 16 cycles after the job control has stopped. Then a legal
+       job on the same queue.
+     -
+   * - ``repair_fail_drain``
+     - As ``recover_fail_drain`` with REPAIR (4, 2) and one shard marked, beyond its
+       bound in tile 1. The first 32,768 columns must also be codewords by the
+       model's syndrome check.
+     -
+   * - ``abort_fail_drain``
+     - The RECOVER of ``recover_fail_drain``, with an ABORT of its queue written
+       8,000 cycles after the failed check, while tile 0 is still written out. No
+       write burst may start more than 16 cycles after the ABORT write's B, every
+       byte written must be right, at least one byte of tile 0 must be left
+       unwritten (so the abort cut something), and the record must be ABORTED with
+       DATA_WRITTEN and no status array, ahead of ABORT_DONE.
+     -
+   * - ``write_error_fail_drain``
+     - As ``abort_fail_drain``, with SLVERR on every write of shard 0 from 8,000
+       cycles after the failed check. No write burst may start more than 16 cycles
+       after the first refused B, and the record must be WRITE_ERROR with index 0,
+       the status array WRITE_ERROR for shard 0.
+     -
+   * - ``read_error_fail_drain``
+     - RECOVER (4, 2) of 180,000-byte shards (three tiles), reads answered in 6 % of
+       cycles and WREADY in 1 %, tile 1 failing its check while tile 0 is written out
+       and tile 2 is loaded. From the failed check on, every read of shards 1 to 3
+       gets SLVERR, so the loads that the stop cancelled come back with errors. No
+       write burst may start more than 16 cycles after the first error response, and
+       the record must be READ_ERROR with the index of a shard that was read, the
+       status array READ_ERROR for it and UNRECOVERED for shard 0.
+     -
    * - ``recover_abort``
      - Far memory. (1024, 512) with 512 erased, one tile, aborted once every input
        beat has arrived and before any write: ABORTED without DATA_WRITTEN. (64, 32)
@@ -1616,6 +1663,14 @@ sweep-ci`` is part of ``make test`` and runs three points:
 Both targets list every failing run and fail. The known-failures list applies to
 sweep runs too, with names such as ``sweep-m8-l4-g7-invalid_desc``.
 
+``make sweep-fail-drain``, also part of ``make test``, builds two more points and runs
+``fail_drain_sweep`` at each: ``m16-l4-g8``, the layout build, and ``m8-l4-g6``, m = 8
+with the smallest N. The test runs the rule of ``recover_fail_drain`` at the build's own
+tile widths: RECOVER (4, 2) and REPAIR (4, 2) whose tile 1 holds 220 and 172 columns, and
+RECOVER (16, 8) with seven shards marked and a tile 1 of 32 columns, each with its
+changed symbol in tile 1. Both points pass. On the tree before the write-out of a
+passed tile was let finish, both failed with bytes of tile 0 never written.
+
 ``make -j2 sweep`` ran to its end on ``062986b`` from 23:03 to 01:25 UTC (8,535 s,
 21 to 22 December 2026), on a machine shared with a layout run, other builds and a
 ``.ci/run``, at a load of 10 to 30 on 8 cores. All 216 runs passed, one seed each
@@ -1942,6 +1997,9 @@ first cycle, and with ``ARREADY`` always high none later than two cycles after i
 scratchpad write may be presented after that cycle unless it was already held, no
 cancelled load may give a ``load_done``, a descriptor fetch must be answered during the
 halt, and after the stop the unit and the memory must go idle with every R beat taken.
+In the four rounds at far memory latency a read in flight at the halt gets an error
+response (a row of shard position 1, or the pointer list), and it must give exactly one
+read fail event, within 8 cycles of the beat, although its load is cancelled.
 A clean job on the same halves follows each round. In the three builds of ``rdma-unit``
 at most one AR of the job came after the halt rose, at most two cycles after it.
 

@@ -967,13 +967,6 @@ class ev_scoreboard extends ev_mem_listener;
     end
   endfunction
 
-  // A FAILED job whose write-out of the tiles that passed was cut short by an abort
-  // or an error response that the stop watch saw while the job ran
-  protected function bit drain_cut(ev_job job);
-    return job.seen_status == ev_pkg::CplFailed && stop_watch != null &&
-        stop_watch.stopped_running(job);
-  endfunction
-
   // Whether every byte of column p of an output shard was taken with OKAY
   protected function bit column_written(ev_job job, int unsigned list_index, int unsigned p);
     int unsigned bytes = model.symbol_bytes();
@@ -983,26 +976,6 @@ class ev_scoreboard extends ev_mem_listener;
       if (!strobes[addr%64]) return 0;
     end
     return 1;
-  endfunction
-
-  // Leading columns in which every output shard holds its expected value as far as
-  // the strobes go: the columns before a shard's first expected one are its own
-  protected function int written_columns(ev_job job);
-    ev_job_expect prediction = job.prediction;
-    int columns = prediction.codeword_columns;
-    if (columns < 0) columns = model.shard_symbols(job);
-    foreach (prediction.first_column[i]) begin
-      if (!prediction.output_shard[i]) continue;
-      for (
-          int p = prediction.first_column[i]; p < prediction.last_column[i] && p < columns; p++
-      ) begin
-        if (!column_written(job, i, p)) begin
-          columns = p;
-          break;
-        end
-      end
-    end
-    return columns;
   endfunction
 
   // Where the unwritten output bytes sit, shard by shard in columns, for the report
@@ -1050,16 +1023,14 @@ class ev_scoreboard extends ev_mem_listener;
 
   // A job that ran to its end: record fields, every output byte in memory,
   // the status array, and the codeword check. A FAILED job has written every
-  // column of the tiles before its failing one and nothing from that tile on. If an
-  // abort or an error response cut that write-out short, it keeps what it wrote,
-  // and only the leading columns written in full are read back as codewords.
+  // column of the tiles before its failing one and nothing from that tile on, because
+  // an abort or an error response in its drain would have replaced FAILED.
   protected function void check_finished(ev_job job, ev_pkg::cpl_t record);
     ev_job_expect prediction = job.prediction;
     string who = job.describe();
     int unsigned missing = 0;
     longint unsigned unwritten = 0;
     longint unsigned first_unwritten = 0;
-    bit cut = drain_cut(job);
     int codeword_columns = prediction.codeword_columns;
 
     if (record.error_index != ErrorIndexNone) begin
@@ -1085,8 +1056,7 @@ class ev_scoreboard extends ev_mem_listener;
                        ));
     end
     if (prediction.check_data_written &&
-        record.flags[RecordDataWrittenBit] != prediction.data_written &&
-        !(cut && !record.flags[RecordDataWrittenBit])) begin
+        record.flags[RecordDataWrittenBit] != prediction.data_written) begin
       ev_tb_log::error(name, $sformatf(
                        "%s DATA_WRITTEN %0d, expected %0d",
                        who,
@@ -1097,27 +1067,17 @@ class ev_scoreboard extends ev_mem_listener;
 
     // Every output byte must have come in a strobed beat of the job that memory
     // took, and be in memory now
-    if (cut) begin
-      codeword_columns = written_columns(job);
-      ev_tb_log::info(name, $sformatf(
-                      "%s FAILED with its write-out cut by a stop, %0d leading columns written in full",
-                      who,
-                      codeword_columns
-                      ));
-      check_kept_bytes(job);
-    end else begin
-      foreach (prediction.out_mask[line]) begin
-        ev_line_t stored = mem.get_line(line);
-        ev_strb_t needed = prediction.out_mask[line] & ~strobes_of(job, line, 1);
-        for (int lane = 0; lane < 64; lane++) begin
-          if (needed[lane]) begin
-            if (unwritten == 0) first_unwritten = (line << 6) + lane;
-            unwritten++;
-          end
-          if (prediction.out_mask[line][lane]) begin
-            checked_bytes++;
-            if (stored[lane*8+:8] != prediction.out_data[line][lane*8+:8]) missing++;
-          end
+    foreach (prediction.out_mask[line]) begin
+      ev_line_t stored = mem.get_line(line);
+      ev_strb_t needed = prediction.out_mask[line] & ~strobes_of(job, line, 1);
+      for (int lane = 0; lane < 64; lane++) begin
+        if (needed[lane]) begin
+          if (unwritten == 0) first_unwritten = (line << 6) + lane;
+          unwritten++;
+        end
+        if (prediction.out_mask[line][lane]) begin
+          checked_bytes++;
+          if (stored[lane*8+:8] != prediction.out_data[line][lane*8+:8]) missing++;
         end
       end
     end
@@ -1131,13 +1091,7 @@ class ev_scoreboard extends ev_mem_listener;
     if (job.status_enabled() && prediction.check_status_array) begin
       for (int unsigned i = 0; i < job.n; i++) begin
         byte unsigned code = mem.read_byte(job.status_addr + i);
-        // A shard whose own transfer failed in a cut drain may carry its error code
-        bit error_code = cut && ((code == ev_pkg::ShardWriteError && error_range_hits(
-            job.shard_addr[i], job.shard_bytes, 1
-        )) || (code == ev_pkg::ShardReadError && error_range_hits(
-            job.shard_addr[i], job.shard_bytes, 0
-        )));
-        if (code != prediction.status_bytes[i] && !error_code) begin
+        if (code != prediction.status_bytes[i]) begin
           ev_tb_log::error(
               name, $sformatf(
               "%s status byte %0d is %0d, expected %0d", who, i, code, prediction.status_bytes[i]));

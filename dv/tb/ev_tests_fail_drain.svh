@@ -181,6 +181,9 @@ virtual class ev_fail_drain_test extends ev_decode_test;
   // is seen to go on first
   localparam longint unsigned CutDelay = 8_000;
 
+  // The read errors come while the cancelled loads of the next tile still return
+  localparam longint unsigned ReadCutDelay = 8_000;
+
   // W channel ready in this percentage of cycles, so that a tile's write-out is still
   // running when the next tile has been loaded and checked
   int unsigned w_ready_percent = 2;
@@ -387,9 +390,8 @@ virtual class ev_fail_drain_test extends ev_decode_test;
     end
   endfunction
 
-  // Record of a FAILED job, and the status array: UNRECOVERED for B, OK elsewhere. A
-  // shard refused on write may carry WRITE_ERROR instead.
-  function void check_failed(ev_drain_case drain, int refused_shard = -1);
+  // Record of a FAILED job, and the status array: UNRECOVERED for B, OK elsewhere
+  function void check_failed(ev_drain_case drain);
     ev_job job = drain.job;
     bit in_set[int unsigned];
     int unsigned wrong = 0;
@@ -403,8 +405,7 @@ virtual class ev_fail_drain_test extends ev_decode_test;
                        drain.marked.size()
                        ));
     end
-    if (job.record.error_index != ErrorIndexNone &&
-        !(refused_shard >= 0 && job.record.error_index == 16'(refused_shard))) begin
+    if (job.record.error_index != ErrorIndexNone) begin
       ev_tb_log::error(name, $sformatf(
                        "%s FAILED with error index 0x%0h", job.name, job.record.error_index));
     end
@@ -417,7 +418,40 @@ virtual class ev_fail_drain_test extends ev_decode_test;
     for (int unsigned i = 0; i < job.n; i++) begin
       byte unsigned code = mem.read_byte(job.status_addr + i);
       byte unsigned wanted = in_set.exists(i) ? ev_pkg::ShardUnrecovered : ev_pkg::ShardOk;
-      if (int'(i) == refused_shard && code == ev_pkg::ShardWriteError) continue;
+      if (code != wanted && wrong++ < 4) begin
+        ev_tb_log::error(name, $sformatf(
+                         "%s status byte %0d is %0d, expected %0d", job.name, i, code, wanted));
+      end
+    end
+  endfunction
+
+  // Record and status array of a drain cut by an error response on shard index: the
+  // shard carries the error's code, the rest of B UNRECOVERED, the others OK
+  function void check_error_cut(ev_drain_case drain, ev_pkg::cpl_status_e status,
+                                int unsigned index);
+    ev_job job = drain.job;
+    bit in_set[int unsigned];
+    int unsigned wrong = 0;
+    check_outcome(job, status, 1);
+    if (!job.done) return;
+    if (job.record.error_index != 16'(index)) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s error index 0x%0h, the error was on shard %0d",
+                       job.name,
+                       job.record.error_index,
+                       index
+                       ));
+    end
+    foreach (drain.marked[m]) in_set[drain.marked[m]] = 1;
+    for (int unsigned i = 0; i < job.n; i++) begin
+      byte unsigned code = mem.read_byte(job.status_addr + i);
+      byte unsigned wanted;
+      if (i == index) begin
+        wanted = (status == ev_pkg::CplReadError) ? ev_pkg::ShardReadError :
+            ev_pkg::ShardWriteError;
+      end else begin
+        wanted = in_set.exists(i) ? ev_pkg::ShardUnrecovered : ev_pkg::ShardOk;
+      end
       if (code != wanted && wrong++ < 4) begin
         ev_tb_log::error(name, $sformatf(
                          "%s status byte %0d is %0d, expected %0d", job.name, i, code, wanted));
@@ -567,9 +601,9 @@ virtual class ev_fail_drain_test extends ev_decode_test;
     end
   endtask
 
-  // ABORT of the queue while the job drains. The record may be FAILED or ABORTED, since
-  // the host interface leaves the order free when an abort meets the job's own end
-  // (Concurrent requests), and ABORT_DONE must come after it.
+  // ABORT of the queue while the job drains. It takes over the outcome (Outcomes of the
+  // data jobs), so the record is ABORTED with no status array, and ABORT_DONE must come
+  // after it.
   task abort_drain(ev_drain_case drain);
     ev_job job = drain.job;
     longint unsigned b_cycle;
@@ -585,7 +619,6 @@ virtual class ev_fail_drain_test extends ev_decode_test;
     records = sb.records;
 
     job.prediction.status = ev_pkg::CplAborted;
-    job.prediction.allow(ev_pkg::CplFailed);
     fork
       abort_write_b(job.queue, b_cycle);
       host.write_reg(queue_reg(job.queue, RegQCtrl), host.q_ctrl_value(job.queue, 0, 1));
@@ -608,12 +641,8 @@ virtual class ev_fail_drain_test extends ev_decode_test;
                        "%s: %0d records landed for the aborted job", job.name, sb.records - records
                        ));
     end
-    if (!job.done || !(job.seen_status inside {ev_pkg::CplFailed, ev_pkg::CplAborted})) begin
-      ev_tb_log::error(name, $sformatf(
-                       "%s completed %s, the abort in its drain allows FAILED or ABORTED",
-                       job.name,
-                       job.done ? job.seen_status.name() : "nothing"
-                       ));
+    if (!job.done) begin
+      ev_tb_log::error(name, $sformatf("%s completed nothing", job.name));
       return;
     end
     ev_tb_log::info(name, $sformatf(
@@ -627,15 +656,12 @@ virtual class ev_fail_drain_test extends ev_decode_test;
     check_overlap(drain, 1, b_cycle);
     check_cut(drain, b_cycle, "B of the ABORT write", unwritten);
     check_drained(drain);
-    if (job.seen_status == ev_pkg::CplFailed) begin
-      check_failed(drain);
-    end else begin
-      check_outcome(job, ev_pkg::CplAborted, 1);
-      check_array_kept(drain);
-    end
+    check_outcome(job, ev_pkg::CplAborted, 1);
+    check_array_kept(drain);
   endtask
 
-  // SLVERR on every later write burst of the marked shards while the job drains
+  // SLVERR on every later write burst of the marked shards while the job drains. The
+  // error takes over the outcome: WRITE_ERROR with the refused shard.
   task refuse_drain(ev_drain_case drain);
     ev_job job = drain.job;
     longint unsigned unwritten;
@@ -645,7 +671,6 @@ virtual class ev_fail_drain_test extends ev_decode_test;
     if (!reached) return;
 
     job.prediction.status = ev_pkg::CplWriteError;
-    job.prediction.allow(ev_pkg::CplFailed);
     foreach (drain.marked[m]) begin
       mem.add_error_range(job.shard_addr[drain.marked[m]],
                           model.symbol_bytes() * drain.failing_column, 0, 1, ev_pkg::AxiRespSlverr);
@@ -671,7 +696,7 @@ virtual class ev_fail_drain_test extends ev_decode_test;
     check_overlap(drain, 1, drain.watch.first_refusal);
     check_cut(drain, drain.watch.first_refusal, "refused B", unwritten);
     check_drained(drain);
-    check_failed(drain, drain.marked[0]);
+    check_error_cut(drain, ev_pkg::CplWriteError, drain.marked[0]);
     if (job.done) begin
       ev_tb_log::info(name, $sformatf(
                       "%s error index 0x%0h, status byte %0d is %0d",
@@ -682,6 +707,73 @@ virtual class ev_fail_drain_test extends ev_decode_test;
                           job.status_addr + drain.marked[0]
                       )
                       ));
+    end
+  endtask
+
+  // SLVERR on every read of the unmarked shards from ReadCutDelay cycles after the
+  // failed check, so that the loads of the next tile, which the stop cancelled, come back
+  // with errors while the passed tile is still written out. The first error response
+  // takes over the outcome: READ_ERROR with its shard.
+  task read_error_drain(ev_drain_case drain);
+    ev_job job = drain.job;
+    ev_stop_record state;
+    longint unsigned unwritten;
+    longint unsigned start = env.ctrl.cycle;
+    int unsigned reads;
+    bit marked[int unsigned];
+    while (drain.failure_cycle == 0 && !job.done && env.ctrl.cycle - start < 2_000_000) begin
+      @(posedge env.ctrl.clk_i);
+    end
+    if (drain.failure_cycle != 0) env.wait_cycles(ReadCutDelay);
+    reads = mem.outstanding_reads();
+    foreach (drain.marked[m]) marked[drain.marked[m]] = 1;
+    for (int unsigned i = 0; i < job.n; i++) begin
+      if (!marked.exists(i)) begin
+        mem.add_error_range(job.shard_addr[i], job.shard_bytes, 1, 0, ev_pkg::AxiRespSlverr);
+      end
+    end
+    job.prediction.status = ev_pkg::CplReadError;
+    host.wait_done(budget);
+    mem.clear_error_ranges();
+    if (drain.failure_cycle == 0 || reads == 0) begin
+      ev_tb_log::error(
+          name, $sformatf(
+          "%s: %0d reads outstanding in its drain, so no read error can come there", job.name, reads
+          ));
+      return;
+    end
+    state = env.stop_watch.result(job);
+    if (state == null || !state.has_error || state.error_on_write) begin
+      ev_tb_log::error(name, $sformatf("%s: no read error response in its drain", job.name));
+      return;
+    end
+    ev_tb_log::info(name, $sformatf(
+                    "%s completed %s at cycle %0d, %0d reads outstanding %0d cycles after the failed check, the first error response at cycle %0d",
+                    job.name,
+                    job.seen_status.name(),
+                    job.record_cycle,
+                    reads,
+                    ReadCutDelay,
+                    state.error_cycle
+                    ));
+    check_columns(drain, 0, unwritten);
+    // The loads of the next tile end after the write-out, so the overlap is shown by the
+    // bursts that started in the drain before the error
+    if (drain.watch.started_between(drain.failure_cycle + StopCycles, state.error_cycle) == 0) begin
+      ev_tb_log::error(
+          name, $sformatf(
+          "%s: no write burst started between the failed check and the read error", job.name));
+    end
+    check_cut(drain, state.error_cycle, "read error response", unwritten);
+    check_drained(drain);
+    if (job.done && marked.exists(job.record.error_index)) begin
+      ev_tb_log::error(name, $sformatf(
+                       "%s READ_ERROR names shard %0d, which is marked erased and never read",
+                       job.name,
+                       job.record.error_index
+                       ));
+    end else if (job.done) begin
+      check_error_cut(drain, ev_pkg::CplReadError, job.record.error_index);
     end
   endtask
 
@@ -799,6 +891,32 @@ class ev_test_write_error_fail_drain extends ev_fail_drain_test;
   endtask
 endclass
 
+// RECOVER (4, 2) of three tiles with slow reads, whose tile 1 fails while tile 0 is
+// written out and tile 2 is loaded, and whose cancelled tile-2 loads then get SLVERR
+class ev_test_read_error_fail_drain extends ev_fail_drain_test;
+  function new(ev_env env);
+    super.new(env, "read_error_fail_drain", ev_pkg::OpRecover);
+    w_ready_percent = 1;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    mem.r_valid_percent = 6;
+  endfunction
+
+  virtual task body();
+    ev_drain_case drain;
+    int unsigned  marked[$] = '{0};
+    start_host();
+    drain =
+        make_case("recover_read_error_drain", ev_pkg::OpRecover, 4, 1, 90_000, marked, 1, 45_023);
+    start_case(drain, 0);
+    read_error_drain(drain);
+    forget_case(drain);
+    run_after(0);
+  endtask
+endclass
+
 // The same rule at the build's own tile widths: RECOVER (4, 2) and REPAIR (4, 2) with a
 // tile 1 of 220 and 172 columns, and RECOVER (16, 8) with seven shards marked and a tile 1
 // of 32 columns, each with its changed symbol in tile 1
@@ -857,6 +975,7 @@ function automatic ev_test_base create_fail_drain_test(string test_name, ev_env 
   ev_test_repair_fail_drain repair;
   ev_test_abort_fail_drain abort;
   ev_test_write_error_fail_drain write_error;
+  ev_test_read_error_fail_drain read_error;
   ev_test_fail_drain_sweep sweep;
   case (test_name)
     "recover_fail_drain": begin
@@ -874,6 +993,10 @@ function automatic ev_test_base create_fail_drain_test(string test_name, ev_env 
     "write_error_fail_drain": begin
       write_error = new(env);
       return write_error;
+    end
+    "read_error_fail_drain": begin
+      read_error = new(env);
+      return read_error;
     end
     "fail_drain_sweep": begin
       sweep = new(env);

@@ -67,7 +67,8 @@ TB_TESTS += long_rows
 TB_TESTS += write_error_stop abort_slots_full abort_slots_loading error_slots_loading
 TB_TESTS += write_error_repair write_error_verify write_error_two_shards write_error_status_off \
 	write_error_next_jobs write_error_record write_error_abort
-TB_TESTS += recover_fail_drain repair_fail_drain abort_fail_drain write_error_fail_drain
+TB_TESTS += recover_fail_drain repair_fail_drain abort_fail_drain write_error_fail_drain \
+	read_error_fail_drain
 TB_TEST_RUNS = $(addprefix tb-test-,$(TB_TESTS))
 
 .PHONY: tb-selftest tb-test $(TB_TEST_RUNS)
