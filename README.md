@@ -21,9 +21,9 @@ shards, n - k a power of two and k/n of at least 0.5.
 | Feature | State |
 | --- | --- |
 | ENCODE, doorbell to completion, default build (m = 16, 16 lanes, n up to 4,096) | built, tested at the top level |
-| RECOVER (erasures, up to n - k) | built, tested at the top level (random erasure sets, all parity erased, exactly n - k, errors, an unmarked bad shard that makes it FAILED, abort, reset) |
+| RECOVER (erasures, up to n - k) | built, tested at the top level (random erasure sets, all parity erased, exactly n - k, errors, an unmarked bad shard that makes it FAILED with every earlier tile written in full, also while the tile before it is still written out, an abort or an error in that drain, abort, reset) |
 | DELTA (parity update after one shard is rewritten) | built, tested at the top level |
-| REPAIR (errors and erasures, n - k up to 256) | built, tested at the top level (within and beyond the bound, solve limit, abort and reset in a solve) |
+| REPAIR (errors and erasures, n - k up to 256) | built, tested at the top level (within and beyond the bound, beyond it while the tile before is still written out, solve limit, abort and reset in a solve) |
 | VERIFY (syndromes, suspects located per failing column, n - k above 256 from the top 256 syndromes) | built, tested at the top level (clean stripes, bad shards within and beyond the bound, a solve that would take the suspects past n - k, abort in a solve); JOBS reads 0x3E |
 | Eight rings, weighted round-robin, completion ring, interrupt coalescing, abort | built, tested |
 | Descriptor validation, read and write errors, fetch errors, reset in traffic | built, tested; every top-level test checks that no read or new write burst of a job starts more than 16 cycles after its first error response or the ABORT write's B |
@@ -73,7 +73,7 @@ block. The register header for software is `sw/ev_regs.h`. The specification is 
 | `make elab` | Yosys elaboration of both builds: no unintended latch, loop, undriven or multiply driven net |
 | `make -j8 mutants` | deliberate one-line RTL faults (test bugs planted in a copy of the tree), each run against the test that must catch it |
 | `make coverage` | runs `make test` with line, branch and cover-point collection and reports each unit and the whole block against 90 %; a shortfall fails unless `dv/cov/known_shortfalls.txt` lists it |
-| `make formal` | every SymbiYosys proof: bank map, ev_seq_route ownership, the ev_wdma stop proof (bounded at 20 cycles, record data at 13), its write-error stop (bounded at 20 cycles) and its cover, the busy of ev_fix, ev_seq_job's stop of ev_wdma in a FAILED job and its status-array check (unbounded, the check failing on the design as it stands) and their cover, and every ring task |
+| `make formal` | every SymbiYosys proof: bank map, ev_seq_route ownership, the ev_wdma stop proof (bounded at 20 cycles, record data at 13), its write-error stop (bounded at 20 cycles) and its cover, the busy of ev_fix, ev_seq_job's stop of ev_wdma in a FAILED job and its status-array check (unbounded) and their cover, and every ring task |
 | `make formal-ci` | the same proofs, with `bmc_q2_r4` bounded at 36 cycles instead of 40, eight at a time with the longest first, each with a CPU-time limit; a failed, undecided or timed-out task fails it |
 | `make sweep` | top-level ENCODE, DELTA, VERIFY, RECOVER, REPAIR and descriptor validation on random stripes sized to the build, at every point of m in {8, 16}, lanes in {4, 8, 16, 32} and maximum lg n 6 to 12 (6 to 7 for m = 8); `make test` runs the subset `sweep-ci`: m = 8 with 4 lanes and lg n 7, m = 16 with 32 lanes and lg n 9, m = 16 with 8 lanes and lg n 6 |
 | `make synth`, `make pnr` | synthesis of the default build module by module, and the layout build laid out part by part through the OpenROAD flow on ASAP7, outside CI |
