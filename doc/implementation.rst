@@ -1471,8 +1471,8 @@ and with -3 ps of BC removal, failed as well.
 The parts below ran under the SDC of ``173786f``, in which ``rst_ni`` of every part
 but the top one is a cut input and the recovery and removal checks at every
 asynchronous reset pin are on (see Constraints). Their netlists come from
-``173786f``, ``650848d``, ``9ed9c49`` or ``08b7157``, and their figures from the timing
-script of the current tree. The partition of the current tree (``make
+``173786f``, ``650848d``, ``9ed9c49`` or ``08b7157``, that of ``seq`` from ``bf48529``, and
+their figures from the timing script of the current tree. The partition of the current tree (``make
 pnr-part-netlist-PART``) gives the netlist that each of them was routed from, line for
 line, except that the lines of ``kes``, ``kes_lambda`` and ``loc_forney`` come out in
 another order. Two parts ran at a time with ``SYN_THREADS=3``, beside simulation builds
@@ -1678,15 +1678,15 @@ that kept the load at 5 to 12 on eight cores. ``make pnr-report`` gives:
      - 0
      - PASS
    * - ``seq``
-     - 37,531
+     - 37,791
      - 16
-     - 33.3 %
-     - +167
-     - +39
-     - +740
-     - +5
-     - +622
-     - +28
+     - 33.4 %
+     - +216
+     - +37
+     - +765
+     - +14
+     - +627
+     - +33
      - 0
      - 0
      - PASS
@@ -1700,15 +1700,13 @@ cycle outside the part, and every part meets recovery with more than 600 ps to s
 Each part took 13 to 71 minutes from synthesis to the routed timing (``xform`` the
 longest, ``wdma_addr`` about 80 beside a ``make ci``). Its detailed router peaked between
 2.8 GB (``twid``) and 11.5 GB (``kes``), except in ``xform`` (14.7 GB) and ``seq``. The
-``seq`` run was resumed at detailed routing from a run stopped there, so its stages before
-routing ran on ``9ed9c49``, whose netlist of the part is the same. Its router took 65
-minutes and 15.3 GB, and went from 11,085 violations after the first iteration to none
-after the seventh.
+``seq`` run on ``bf48529`` took 76 minutes with the machine to itself for most of it.
+Its router took 54 minutes and 15.2 GB, and went from 11,676 violations after the first
+iteration to none.
 
 The worst WC setup paths of ``kes`` (+44 ps) and ``xform`` (+47 ps) both carry
 ``rst_ni`` through the part to a nested part (``u_lambda.rst_ni`` and ``u_transpose.rst_ni``), through two buffers in
-the 5 % of the cycle that a pass-through wire has in its parent. The worst BC hold path
-of ``seq`` (+5 ps) ends at an address pin of a parity-buffer macro.
+the 5 % of the cycle that a pass-through wire has in its parent.
 
 Not routed: ``wdma`` and ``rdma``, whose detailed routers grew past the machine's
 24 GB in their first iteration on ``789cf7b`` and were killed by the kernel (23.9 GB

@@ -83,13 +83,15 @@ Features not built
        implementation notes, Results after synthesis).
        No figure after synthesis includes the clock tree or routed wires. ``make
        synth`` has not run on the current RTL, which has the registers at the layout
-       cuts and the ev_csr tail fix. It takes about an hour and a half alone on this
+       cuts, the ev_csr tail fix and the FAILED drain of ev_seq_job and ev_rdma. It takes about an hour and a half alone on this
        machine, and the machine's time went to the layout parts, which cannot share it
        with the full synthesis.
    * - Gate-level checks
      - Every gate-level check has run on the layout build's netlist only, from
-       ``make synth-layout``. Both top-level tests pass on it with one seed each, and
-       the reset check passes. The full-size netlist of ``make synth`` has not been
+       ``make synth-layout`` on ``d93955c``. Both top-level tests pass on it with one
+       seed each, and the reset check passes. They have not run again since ev_seq_job
+       and ev_rdma changed for the write-out after a failed check (``bf48529``), whose
+       netlist of the seq part has been routed but not simulated. The full-size netlist of ``make synth`` has not been
        simulated. Its reset check was not started because the machine was too loaded
        for it, and the Verilator tests were not tried on it. There is no full-size
        netlist of the current RTL, since ``make synth`` has not run on it (see

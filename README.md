@@ -48,8 +48,8 @@ The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 | Parity write-out of ENCODE (1024, 960), 4 KiB shards | reported, no target | one 32-beat burst per tile row (mean 32.00 beats); 0.356 write beats per cycle during write-out | `make tb-test-host_write_bursts` |
 | Line and branch coverage of the unit and top-level tests | 90 % per unit and for the whole block, every cover point hit | whole block 97.3 % of lines and 97.8 % of branches, every unit at 93.4 % or more; 62 of 63 cover points hit (`invalid_lg_n_c` cannot be reached in the default build); from the 363 runs of one CI run (the `make ci` of `.ci/run`) on `7c10b26` | `make coverage` |
 | Clock, full-size design after synthesis, ASAP7 | 360 MHz | met on `d93955c`, before the registers added at the layout cuts: 827,244 cells, 80,163 flops, 1,664 macros, 410,833 um2; +767.8 ps worst setup slack at the slow corner (+1,029.9 ps register to register), +1.4 ps worst hold slack at the fast corner after the pre-placement hold repair, ideal clock and no wire model, no slew or capacitance violation | `make synth` |
-| Layout through the OpenROAD flow | every part routed, no DRC, no negative slack at both corners | 15 of 22 parts routed under the current SDC, which times the reset of every part but the top one as a cut input with its recovery and removal checks, each passing with no DRC error and no unrouted net (cells, WC setup, BC hold, WC recovery and BC removal slack): twid (4,936, +788 ps, +22 ps, +1,163 ps, +22 ps), fix (11,835, +565 ps, +19 ps, +1,070 ps, +31 ps), loc_forney (12,554, +450 ps, +17 ps, +949 ps, +24 ps), loc_deriv (10,786, +430 ps, +20 ps, +1,040 ps, +20 ps), loc_forney_table (22,885, +249 ps, +24 ps, +1,153 ps, +24 ps), rdma_align (15,577, +158 ps, +18 ps, +726 ps, +21 ps), xform_transpose (10,556, 16 macros, +310 ps, +14 ps, +1,036 ps, +33 ps), kes_lambda (22,432, +699 ps, +10 ps, +980 ps, +10 ps), kes (23,732, 16 macros, +44 ps, +12 ps, +1,146 ps, +27 ps), wdma_addr (24,141, +131 ps, +17 ps, +677 ps, +19 ps), xform (24,924, +47 ps, +20 ps, +939 ps, +34 ps), wdma_issue (24,723, +391 ps, +8 ps, +824 ps, +22 ps), loc_scale_table (13,103, +268 ps, +24 ps, +1,149 ps, +26 ps), rdma_ret (20,007, +243 ps, +14 ps, +687 ps, +25 ps), seq (37,531, 16 macros, +167 ps, +5 ps, +622 ps, +28 ps). The partition of the current tree gives the netlists that these parts were routed from. wdma and rdma stopped when their detailed routers passed the machine's 24 GB; spad, loc_store, csr, loc and the top part not routed; `make pnr` not run as a whole and the parts not assembled (see the known-issues list) | `make pnr-part-PART` for each part named, `make pnr-report` |
-| Gate-level checks of the synthesized netlist | one ENCODE and one RECOVER top-level test pass; every control output known in the first cycle after reset, starting from X | layout build's netlist only (`make synth-layout`, 383,540 cells): both tests pass (23,255 and 34,772 cycles, one seed each), every control output is known in each of the 32 cycles after reset, and the check fails on a copy with the reset of the `aw_valid` flop removed. The full-size netlist of `make synth` (811,544 cells) has not been simulated: its Verilator build was not tried (the layout build's took 22 minutes at under half the size), and its reset check was not started because the machine was too loaded | `make gate GATE_BUILD=layout` (`gate-test-half_rate`, `gate-test-recover_random`, `gate-reset`, `gate-reset-selftest`) |
+| Layout through the OpenROAD flow | every part routed, no DRC, no negative slack at both corners | 15 of 22 parts routed under the current SDC, which times the reset of every part but the top one as a cut input with its recovery and removal checks, each passing with no DRC error and no unrouted net (cells, WC setup, BC hold, WC recovery and BC removal slack): twid (4,936, +788 ps, +22 ps, +1,163 ps, +22 ps), fix (11,835, +565 ps, +19 ps, +1,070 ps, +31 ps), loc_forney (12,554, +450 ps, +17 ps, +949 ps, +24 ps), loc_deriv (10,786, +430 ps, +20 ps, +1,040 ps, +20 ps), loc_forney_table (22,885, +249 ps, +24 ps, +1,153 ps, +24 ps), rdma_align (15,577, +158 ps, +18 ps, +726 ps, +21 ps), xform_transpose (10,556, 16 macros, +310 ps, +14 ps, +1,036 ps, +33 ps), kes_lambda (22,432, +699 ps, +10 ps, +980 ps, +10 ps), kes (23,732, 16 macros, +44 ps, +12 ps, +1,146 ps, +27 ps), wdma_addr (24,141, +131 ps, +17 ps, +677 ps, +19 ps), xform (24,924, +47 ps, +20 ps, +939 ps, +34 ps), wdma_issue (24,723, +391 ps, +8 ps, +824 ps, +22 ps), loc_scale_table (13,103, +268 ps, +24 ps, +1,149 ps, +26 ps), rdma_ret (20,007, +243 ps, +14 ps, +687 ps, +25 ps), seq (37,791, 16 macros, +216 ps, +14 ps, +627 ps, +33 ps, laid out again on `bf48529`). The partition of the current tree gives the netlists that these parts were routed from. wdma and rdma stopped when their detailed routers passed the machine's 24 GB; spad, loc_store, csr, loc and the top part not routed; `make pnr` not run as a whole and the parts not assembled (see the known-issues list) | `make pnr-part-PART` for each part named, `make pnr-report` |
+| Gate-level checks of the synthesized netlist | one ENCODE and one RECOVER top-level test pass; every control output known in the first cycle after reset, starting from X | layout build's netlist only (`make synth-layout` on `d93955c`, 383,540 cells; not run again since the FAILED-drain change of ev_seq_job and ev_rdma): both tests pass (23,255 and 34,772 cycles, one seed each), every control output is known in each of the 32 cycles after reset, and the check fails on a copy with the reset of the `aw_valid` flop removed. The full-size netlist of `make synth` (811,544 cells) has not been simulated: its Verilator build was not tried (the layout build's took 22 minutes at under half the size), and its reset check was not started because the machine was too loaded | `make gate GATE_BUILD=layout` (`gate-test-half_rate`, `gate-test-recover_random`, `gate-reset`, `gate-reset-selftest`) |
 
 The synthesis figures use an ideal clock and no wire model (see Implementation on
 ASAP7, How timing is measured). The layout build (4 lanes, n up to 256, small halves, from
@@ -75,7 +75,7 @@ block. The register header for software is `sw/ev_regs.h`. The specification is 
 | `make coverage` | runs `make test` with line, branch and cover-point collection and reports each unit and the whole block against 90 %; a shortfall fails unless `dv/cov/known_shortfalls.txt` lists it |
 | `make formal` | every SymbiYosys proof: bank map, ev_seq_route ownership, the ev_wdma stop proof (bounded at 20 cycles, record data at 13), its write-error stop (bounded at 20 cycles) and its cover, the busy of ev_fix, ev_seq_job's stop of ev_wdma in a FAILED job and its status-array check (unbounded) and their cover, and every ring task |
 | `make formal-ci` | the same proofs, with `bmc_q2_r4` bounded at 36 cycles instead of 40, eight at a time with the longest first, each with a CPU-time limit; a failed, undecided or timed-out task fails it |
-| `make sweep` | top-level ENCODE, DELTA, VERIFY, RECOVER, REPAIR and descriptor validation on random stripes sized to the build, at every point of m in {8, 16}, lanes in {4, 8, 16, 32} and maximum lg n 6 to 12 (6 to 7 for m = 8); `make test` runs the subset `sweep-ci`: m = 8 with 4 lanes and lg n 7, m = 16 with 32 lanes and lg n 9, m = 16 with 8 lanes and lg n 6 |
+| `make sweep` | top-level ENCODE, DELTA, VERIFY, RECOVER, REPAIR and descriptor validation on random stripes sized to the build, at every point of m in {8, 16}, lanes in {4, 8, 16, 32} and maximum lg n 6 to 12 (6 to 7 for m = 8); `make test` runs the subset `sweep-ci`: m = 8 with 4 lanes and lg n 7, m = 16 with 32 lanes and lg n 9, m = 16 with 8 lanes and lg n 6, and `sweep-fail-drain`: the write-out after a failed check at m = 16 with 4 lanes and lg n 8 (the layout build) and m = 8 with 4 lanes and lg n 6 |
 | `make synth`, `make pnr` | synthesis of the default build module by module, and the layout build laid out part by part through the OpenROAD flow on ASAP7, outside CI |
 | `make gate`, `make gate-reset` | the synthesized netlist in one ENCODE and one RECOVER top-level test (Verilator), and its exit from reset from X (Icarus); `GATE_BUILD=layout` takes the layout build's netlist from `make synth-layout`; outside CI |
 
