@@ -223,6 +223,16 @@ Weaknesses found by review
        the tree before ev_rdma took the halt (94 reads up to 2,753 cycles after the stop).
        The state is reached only with B responses held back for thousands of cycles, and
        each of these tests reaches it once per job.
+   * - Write-out after a failed check
+     - The top-level tests of the write-out that a failed check lets finish
+       (``recover_fail_drain`` and the four beside it, ``sweep-fail-drain``) run one
+       seed each with the W channel ready in 1 or 2 % of cycles, and the ABORT, write
+       error and read error each come at one time in the drain. The 16-cycle bound
+       after such a cut is checked there and by the stop watch, but no planted fault
+       has been shown to fail it at the top level; the faults that undo the cut or the
+       takeover (mutant rows 105, 108 and 109, and 111 in ev_rdma) are caught by the
+       unit tests. ``formal-job`` proves ev_seq_job's part alone, and the ev_wdma
+       proofs tie its halt low.
    * - Read fail event behind a stalled return path
      - ev_rdma raises its read fail event when the error beat leaves its return path,
        5 to 7 cycles after a data beat in ``rdma-unit-m16-read_fail``. Beats ahead of the
