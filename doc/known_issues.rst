@@ -159,11 +159,12 @@ Missed or reduced figures
      - A solve drops the prefetched next tile, which costs one more tile load per
        solve.
    * - CI time
-     - ``.ci/run`` on a clean clone of ``7c10b26`` with an empty HOME and nothing else
-       running passed in 3,072 s (51.2 minutes): ``make formal-ci`` 570 s, 92 of the 93
-       mutant rows killed and row 69 waived, coverage over 363 runs, ``sweep-ci`` 21 of
-       21, against the aim of half an hour. Since ``08b7157`` the suite has gained ten
-       top-level tests and three mutant rows, one of them on an engine build. On
+     - ``.ci/run`` on a clean clone of ``c6b1055`` with an empty HOME and nothing else
+       running passed in 3,071 s (51.2 minutes): ``make formal-ci`` 452 s, 101 of the
+       102 mutant rows killed and row 69 waived, coverage over 374 runs, ``sweep-ci``
+       21 of 21 and ``sweep-fail-drain`` 2 of 2, against the aim of half an hour. On
+       ``7c10b26`` it had passed in 3,072 s. Since ``08b7157`` the suite has gained
+       fifteen top-level tests, two sweep points and twelve mutant rows. On
        ``08b7157`` it had passed in 2,617 s
        (43.6 minutes), and on ``9a4afcf`` it had passed in 2,500 s (41.7 minutes) on
        eight cores with nothing else running: ``make formal-ci`` 497 s, 85 of the 86 mutant

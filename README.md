@@ -46,7 +46,7 @@ The known-issues list is [doc/known_issues.rst](doc/known_issues.rst).
 | Idle clock gating and quiesce | enables low 64 cycles after idle, quiesce accepted within 256 cycles | every enable low 64 cycles after the last unit activity, which is the last write response; idle quiesce accepted after 11 cycles | `make tb-test-power_idle_gating`, `make tb-test-power_quiesce` |
 | Small-job throughput: ENCODE (16, 8), 64-byte shards, rung back to back | reported, no target | 4.30 jobs per 1,000 cycles on one queue and 4.31 on eight queues with near memory (2 to 12 cycles); 0.59 and 0.59 with memory latency 300 to 400 cycles | `make tb-test-host_small_jobs` |
 | Parity write-out of ENCODE (1024, 960), 4 KiB shards | reported, no target | one 32-beat burst per tile row (mean 32.00 beats); 0.356 write beats per cycle during write-out | `make tb-test-host_write_bursts` |
-| Line and branch coverage of the unit and top-level tests | 90 % per unit and for the whole block, every cover point hit | whole block 97.3 % of lines and 97.8 % of branches, every unit at 93.4 % or more; 62 of 63 cover points hit (`invalid_lg_n_c` cannot be reached in the default build); from the 363 runs of one CI run (the `make ci` of `.ci/run`) on `7c10b26` | `make coverage` |
+| Line and branch coverage of the unit and top-level tests | 90 % per unit and for the whole block, every cover point hit | whole block 97.3 % of lines and 97.8 % of branches, every unit at 93.4 % or more; 62 of 63 cover points hit (`invalid_lg_n_c` cannot be reached in the default build); from the 374 runs of one CI run (the `make ci` of `.ci/run`) on `c6b1055` | `make coverage` |
 | Clock, full-size design after synthesis, ASAP7 | 360 MHz | met on `d93955c`, before the registers added at the layout cuts: 827,244 cells, 80,163 flops, 1,664 macros, 410,833 um2; +767.8 ps worst setup slack at the slow corner (+1,029.9 ps register to register), +1.4 ps worst hold slack at the fast corner after the pre-placement hold repair, ideal clock and no wire model, no slew or capacitance violation | `make synth` |
 | Layout through the OpenROAD flow | every part routed, no DRC, no negative slack at both corners | 15 of 22 parts routed under the current SDC, which times the reset of every part but the top one as a cut input with its recovery and removal checks, each passing with no DRC error and no unrouted net (cells, WC setup, BC hold, WC recovery and BC removal slack): twid (4,936, +788 ps, +22 ps, +1,163 ps, +22 ps), fix (11,835, +565 ps, +19 ps, +1,070 ps, +31 ps), loc_forney (12,554, +450 ps, +17 ps, +949 ps, +24 ps), loc_deriv (10,786, +430 ps, +20 ps, +1,040 ps, +20 ps), loc_forney_table (22,885, +249 ps, +24 ps, +1,153 ps, +24 ps), rdma_align (15,577, +158 ps, +18 ps, +726 ps, +21 ps), xform_transpose (10,556, 16 macros, +310 ps, +14 ps, +1,036 ps, +33 ps), kes_lambda (22,432, +699 ps, +10 ps, +980 ps, +10 ps), kes (23,732, 16 macros, +44 ps, +12 ps, +1,146 ps, +27 ps), wdma_addr (24,141, +131 ps, +17 ps, +677 ps, +19 ps), xform (24,924, +47 ps, +20 ps, +939 ps, +34 ps), wdma_issue (24,723, +391 ps, +8 ps, +824 ps, +22 ps), loc_scale_table (13,103, +268 ps, +24 ps, +1,149 ps, +26 ps), rdma_ret (20,007, +243 ps, +14 ps, +687 ps, +25 ps), seq (37,791, 16 macros, +216 ps, +14 ps, +627 ps, +33 ps, laid out again on `bf48529`). The partition of the current tree gives the netlists that these parts were routed from. wdma and rdma stopped when their detailed routers passed the machine's 24 GB; spad, loc_store, csr, loc and the top part not routed; `make pnr` not run as a whole and the parts not assembled (see the known-issues list) | `make pnr-part-PART` for each part named, `make pnr-report` |
 | Gate-level checks of the synthesized netlist | one ENCODE and one RECOVER top-level test pass; every control output known in the first cycle after reset, starting from X | layout build's netlist only (`make synth-layout` on `d93955c`, 383,540 cells; not run again since the FAILED-drain change of ev_seq_job and ev_rdma): both tests pass (23,255 and 34,772 cycles, one seed each), every control output is known in each of the 32 cycles after reset, and the check fails on a copy with the reset of the `aw_valid` flop removed. The full-size netlist of `make synth` (811,544 cells) has not been simulated: its Verilator build was not tried (the layout build's took 22 minutes at under half the size), and its reset check was not started because the machine was too loaded | `make gate GATE_BUILD=layout` (`gate-test-half_rate`, `gate-test-recover_random`, `gate-reset`, `gate-reset-selftest`) |
@@ -81,9 +81,9 @@ block. The register header for software is `sw/ev_regs.h`. The specification is 
 
 `.ci/run` installs what the tests need (galois from PyPI, z3 and ccache when missing) and runs
 `make ci`, which is `make lint`, `make test`, `make elab`, `make formal-ci`, `make coverage` and
-`make mutants` in one make. On a clean clone of `9a4afcf` with an empty HOME and a cold compiler cache
-it passed in 2,500 s (41.7 minutes) on eight cores with nothing else running, against
-the aim of half an hour: `make formal-ci` took 497 s of it, and 85 of the 86 mutant
+`make mutants` in one make. On a clean clone of `c6b1055` with an empty HOME and a cold compiler cache
+it passed in 3,071 s (51.2 minutes) on eight cores with nothing else running, against
+the aim of half an hour: `make formal-ci` took 452 s of it, and 101 of the 102 mutant
 rows were killed, the other one waived (see the known-issues list, CI time).
 It expects Verilator 5.052, Yosys with read_slang, SymbiYosys, slang and Verible on the
 PATH.
